@@ -1,4 +1,4 @@
-current_design gd_codec
+current_design $::env(DESIGN_NAME)
 
 # CLOCK
 # One clock runs the codec, the tester channels, scan shift and the APB slave.
