@@ -88,6 +88,7 @@ module gd_codec #(
   wire                    fe_start;
   wire                    fe_stop;
   wire [   GD_CHAN_W-1:0] fe_chains;
+  wire [         NCH-1:0] fe_active;
   wire [    GD_LEN_W-1:0] fe_length_m1;
   wire [    GD_IDX_W-1:0] fe_depth_m1;
   wire [             2:0] fe_cadence_m1;
@@ -222,6 +223,7 @@ module gd_codec #(
       .fe_start              (fe_start),
       .fe_stop               (fe_stop),
       .fe_chains             (fe_chains),
+      .fe_active             (fe_active),
       .fe_length_m1          (fe_length_m1),
       .fe_depth_m1           (fe_depth_m1),
       .fe_cadence_m1         (fe_cadence_m1),
@@ -286,7 +288,7 @@ module gd_codec #(
       .clk              (clk),
       .rst_n            (codec_rst_n),
       .codec_rst_early_n(codec_rst_early_n),
-      .fe_chains        (fe_chains),
+      .fe_active        (fe_active),
       .dec_cmd_valid    (dec_cmd_valid),
       .dec_cmd_op       (dec_cmd_op),
       .dec_cmd_index    (dec_cmd_index),
@@ -369,7 +371,7 @@ module gd_codec #(
   ) u_xmask (
       .clk             (clk),
       .rst_n           (codec_rst_n),
-      .fe_chains       (fe_chains),
+      .fe_active       (fe_active),
       .seq_mask_clear  (seq_mask_clear),
       .seq_mask_load   (seq_mask_load),
       .seq_mask_data   (seq_mask_data),

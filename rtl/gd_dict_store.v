@@ -6,7 +6,7 @@ module gd_dict_store #(
     input wire rst_n,
     input wire codec_rst_early_n,
 
-    input wire [8:0] fe_chains,
+    input wire [(1<<M)-2:0] fe_active,
 
     // DECODER COMMAND
     input wire              dec_cmd_valid,
@@ -36,17 +36,6 @@ module gd_dict_store #(
 );
 
   `include "gd_params.vh"
-
-  // ACTIVE CHAINS
-  wire [NCH-1:0] active;
-
-  genvar j;
-  generate
-    for (j = 0; j < NCH; j = j + 1) begin : g_active
-      localparam [GD_CHAN_W-1:0] CHAIN = j;
-      assign active[j] = (fe_chains > CHAIN);
-    end
-  endgenerate
 
   // COMMAND DECODE
   wire cmd_hit;
@@ -80,6 +69,7 @@ module gd_dict_store #(
   wire [NCH-1:0] inv_second;
   wire [NCH-1:0] observe;
 
+  genvar j;
   generate
     for (j = 0; j < NCH; j = j + 1) begin : g_position
       localparam [M-1:0] POSITION = j;
@@ -111,7 +101,7 @@ module gd_dict_store #(
 
   assign ram_en = dec_cmd_valid && (cmd_hit || cmd_mask_dict || cmd_write) && codec_rst_early_n;
   assign ram_we = cmd_write;
-  assign ram_wdata = dec_cmd_data & active;
+  assign ram_wdata = dec_cmd_data & fe_active;
 
   gd_sram_sp #(
       .WIDTH(NCH)
@@ -169,10 +159,12 @@ module gd_dict_store #(
 
   // SLICE FORMATION
   // Only an XOR, a select and an AND follow the SRAM output, so the path fits one clock.
+  // The SRAM word is defined only on the clock after a read. On an idle clock the slice can take
+  // undefined bits, which is harmless because no queue write is valid then.
   wire [NCH-1:0] slice_s1;
 
   assign slice_s1 = (use_ram_s1 ? (ram_rdata ^ vector_s1) : vector_s1) &
-      (active | {NCH{keep_all_s1}});
+      (fe_active | {NCH{keep_all_s1}});
 
   // QUEUE WRITE
   always @(posedge clk or negedge rst_n) begin

@@ -19,8 +19,6 @@ module gd_sram_sp #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_BITS-1:0] macro_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                 read_q;
-  reg  [   WIDTH-1:0] hold_q;
 
   generate
     if (PAD_BITS > WIDTH) begin : g_pad
@@ -45,13 +43,9 @@ module gd_sram_sp #(
     end
   endgenerate
 
-  // READ HOLD
-  // The macro output is undefined after a write or an idle clock, so the last read word is kept in flops.
-  always @(posedge clk) begin
-    read_q <= en && !we;
-    if (read_q) hold_q <= macro_rdata[WIDTH-1:0];
-  end
-
-  assign rdata = read_q ? macro_rdata[WIDTH-1:0] : hold_q;
+  // READ DATA
+  // The word is valid only on the clock after a read. After a write or an idle clock the macro
+  // output is undefined, and no flop holds the previous word.
+  assign rdata = macro_rdata[WIDTH-1:0];
 
 endmodule

@@ -22,16 +22,17 @@ module gd_stream_fe #(
     input wire codec_idle,
 
     // STREAM MODE
-    output reg        fe_open,
-    output reg        fe_start,
-    output reg        fe_stop,
-    output reg [ 8:0] fe_chains,
-    output reg [12:0] fe_length_m1,
-    output reg [ 7:0] fe_depth_m1,
-    output reg [ 2:0] fe_cadence_m1,
-    output reg        fe_diag_en,
-    output reg [ 9:0] fe_capture_window,
-    output reg [ 2:0] fe_width_m2,
+    output reg              fe_open,
+    output reg              fe_start,
+    output reg              fe_stop,
+    output reg [       8:0] fe_chains,
+    output reg [(1<<M)-2:0] fe_active,
+    output reg [      12:0] fe_length_m1,
+    output reg [       7:0] fe_depth_m1,
+    output reg [       2:0] fe_cadence_m1,
+    output reg              fe_diag_en,
+    output reg [       9:0] fe_capture_window,
+    output reg [       2:0] fe_width_m2,
 
     // FUNNEL
     output wire [47:0] fe_window,
@@ -64,6 +65,7 @@ module gd_stream_fe #(
   wire [GD_FUNNEL_W-1:0] insert_bits;
   wire [GD_FUNNEL_W-1:0] funnel_next;
   wire [   GD_OCC_W-1:0] occ_next;
+  wire [        NCH-1:0] active_next;
 
   // STREAM OPEN AND STOP
   assign open_now = !fe_open && armed_q && tst_en && codec_idle;
@@ -106,6 +108,24 @@ module gd_stream_fe #(
     end else if (dec_format_valid) begin
       fe_channels_m1 <= dec_format_channels_m1;
       fe_width_m2    <= dec_format_width_m2;
+    end
+  end
+
+  // ACTIVE CHAINS
+  // Decoded once per stream and shared by the dictionary store and the X-mask.
+  genvar chain;
+  generate
+    for (chain = 0; chain < NCH; chain = chain + 1) begin : g_active
+      localparam [GD_CHAN_W-1:0] CHAIN_NUMBER = chain;
+      assign active_next[chain] = (reg_chains > CHAIN_NUMBER);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_active <= {NCH{1'b1}};
+    end else if (open_now) begin
+      fe_active <= active_next;
     end
   end
 

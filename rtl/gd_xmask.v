@@ -5,7 +5,7 @@ module gd_xmask #(
     input wire clk,
     input wire rst_n,
 
-    input wire [8:0] fe_chains,
+    input wire [(1<<M)-2:0] fe_active,
 
     // MASK CONTROL
     input wire              seq_mask_clear,
@@ -34,17 +34,6 @@ module gd_xmask #(
 );
 
   `include "gd_params.vh"
-
-  // ACTIVE CHAINS
-  wire [NCH-1:0] active;
-
-  genvar j;
-  generate
-    for (j = 0; j < NCH; j = j + 1) begin : g_active
-      localparam [GD_CHAN_W-1:0] CHAIN = j;
-      assign active[j] = (fe_chains > CHAIN);
-    end
-  endgenerate
 
   // NEXT AND UNLOADING MASKS
   reg [NCH-1:0] next_mask_q;
@@ -82,7 +71,7 @@ module gd_xmask #(
   end
 
   always @(posedge clk) begin
-    xm_data <= scan_out & ~unload_mask_q & active;
+    xm_data <= scan_out & ~unload_mask_q & fe_active;
   end
 
 endmodule

@@ -5,7 +5,7 @@ module gd_dict_store_chk #(
     input logic              clk,
     input logic              rst_n,
     input logic              codec_rst_early_n,
-    input logic [       8:0] fe_chains,
+    input logic [(1<<M)-2:0] fe_active,
     input logic              dec_cmd_valid,
     input logic [       3:0] dec_cmd_op,
     input logic [       7:0] dec_cmd_index,
@@ -28,7 +28,10 @@ module gd_dict_store_chk #(
     input logic              ds_q_close,
     input logic              ds_q_flush,
     input logic              ds_q_abort,
-    input logic              ram_en
+    input logic              ram_en,
+    input logic              ram_we,
+    input logic              valid_s1,
+    input logic              use_ram_s1
 );
 
   `include "gd_params.vh"
@@ -52,10 +55,6 @@ module gd_dict_store_chk #(
     endcase
   endfunction
 
-  function automatic logic [NCH-1:0] active_of(input logic [GD_CHAN_W-1:0] chains);
-    for (int i = 0; i < NCH; i++) active_of[i] = (i < int'(chains));
-  endfunction
-
   // SHADOW DICTIONARY
   // The contents survive a codec reset, so the shadow is never cleared.
   logic [NCH-1:0] shadow_word [GD_DICT_DEPTH];
@@ -67,7 +66,7 @@ module gd_dict_store_chk #(
 
   always @(posedge clk) begin
     if (ram_en && dec_cmd_op == CMD_WRITE) begin
-      shadow_word[dec_cmd_index]  <= dec_cmd_data & active_of(fe_chains);
+      shadow_word[dec_cmd_index]  <= dec_cmd_data & fe_active;
       shadow_known[dec_cmd_index] <= 1'b1;
     end
   end
@@ -84,10 +83,10 @@ module gd_dict_store_chk #(
     expect_known = 1'b1;
     case (dec_cmd_op)
       CMD_HIT: begin
-        expect_data  = (shadow_word[dec_cmd_index] ^ flip) & active_of(fe_chains);
+        expect_data  = (shadow_word[dec_cmd_index] ^ flip) & fe_active;
         expect_known = shadow_known[dec_cmd_index];
       end
-      CMD_LIT: expect_data = dec_cmd_data & active_of(fe_chains);
+      CMD_LIT: expect_data = dec_cmd_data & fe_active;
       CMD_MASK_ALL: expect_data = '1;
       CMD_MASK_OBSERVE: begin
         expect_data = '1;
@@ -158,9 +157,14 @@ module gd_dict_store_chk #(
 
   a_slice_inactive_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ds_q_valid && ds_q_kind == KIND_SLICE |-> (ds_q_data & ~active_of(
-      fe_chains
-  )) == '0);
+      ds_q_valid && ds_q_kind == KIND_SLICE |-> (ds_q_data & ~fe_active) == '0);
+
+  // SRAM READ TIMING
+  // The macro output is undefined after a write or an idle clock, and the wrapper holds no copy.
+  a_ram_word_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && use_ram_s1 |-> $past(
+      ram_en && !ram_we
+  ));
 
   // RESET GATING
   a_no_access_before_reset :
@@ -176,7 +180,7 @@ bind gd_dict_store gd_dict_store_chk #(
     .clk              (clk),
     .rst_n            (rst_n),
     .codec_rst_early_n(codec_rst_early_n),
-    .fe_chains        (fe_chains),
+    .fe_active        (fe_active),
     .dec_cmd_valid    (dec_cmd_valid),
     .dec_cmd_op       (dec_cmd_op),
     .dec_cmd_index    (dec_cmd_index),
@@ -199,5 +203,8 @@ bind gd_dict_store gd_dict_store_chk #(
     .ds_q_close       (ds_q_close),
     .ds_q_flush       (ds_q_flush),
     .ds_q_abort       (ds_q_abort),
-    .ram_en           (ram_en)
+    .ram_en           (ram_en),
+    .ram_we           (ram_we),
+    .valid_s1         (valid_s1),
+    .use_ram_s1       (use_ram_s1)
 );

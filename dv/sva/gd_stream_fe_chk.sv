@@ -2,29 +2,30 @@
 module gd_stream_fe_chk #(
     parameter integer M = 9
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        tst_en,
-    input wire        tst_ready,
-    input wire        armed_q,
-    input wire        fe_open,
-    input wire        fe_start,
-    input wire        fe_stop,
-    input wire [ 8:0] fe_chains,
-    input wire [12:0] fe_length_m1,
-    input wire [ 7:0] fe_depth_m1,
-    input wire [ 2:0] fe_cadence_m1,
-    input wire        fe_diag_en,
-    input wire [ 9:0] fe_capture_window,
-    input wire [ 3:0] fe_channels_m1,
-    input wire [ 2:0] fe_width_m2,
-    input wire [63:0] funnel_q,
-    input wire [ 6:0] fe_occ,
-    input wire [ 5:0] dec_take,
-    input wire [ 6:0] dec_rest,
-    input wire        dec_close,
-    input wire        dec_format_valid,
-    input wire [ 2:0] dec_format_width_m2
+    input wire              clk,
+    input wire              rst_n,
+    input wire              tst_en,
+    input wire              tst_ready,
+    input wire              armed_q,
+    input wire              fe_open,
+    input wire              fe_start,
+    input wire              fe_stop,
+    input wire [       8:0] fe_chains,
+    input wire [(1<<M)-2:0] fe_active,
+    input wire [      12:0] fe_length_m1,
+    input wire [       7:0] fe_depth_m1,
+    input wire [       2:0] fe_cadence_m1,
+    input wire              fe_diag_en,
+    input wire [       9:0] fe_capture_window,
+    input wire [       3:0] fe_channels_m1,
+    input wire [       2:0] fe_width_m2,
+    input wire [      63:0] funnel_q,
+    input wire [       6:0] fe_occ,
+    input wire [       5:0] dec_take,
+    input wire [       6:0] dec_rest,
+    input wire              dec_close,
+    input wire              dec_format_valid,
+    input wire [       2:0] dec_format_width_m2
 );
 
   `include "gd_params.vh"
@@ -103,6 +104,17 @@ module gd_stream_fe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_format_valid |-> fe_open && dec_format_width_m2 != 3'd7);
 
+  // ACTIVE CHAINS
+  function automatic logic [NCH-1:0] active_of(input logic [GD_CHAN_W-1:0] chains);
+    for (int i = 0; i < NCH; i++) active_of[i] = (i < int'(chains));
+  endfunction
+
+  a_active_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_active == active_of(fe_chains));
+
+  a_active_at_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(fe_active) |-> fe_start);
+
 endmodule
 
 bind gd_stream_fe gd_stream_fe_chk #(
@@ -117,6 +129,7 @@ bind gd_stream_fe gd_stream_fe_chk #(
     .fe_start           (fe_start),
     .fe_stop            (fe_stop),
     .fe_chains          (fe_chains),
+    .fe_active          (fe_active),
     .fe_length_m1       (fe_length_m1),
     .fe_depth_m1        (fe_depth_m1),
     .fe_cadence_m1      (fe_cadence_m1),

@@ -4,7 +4,7 @@ module gd_xmask_chk #(
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic [       8:0] fe_chains,
+    input logic [(1<<M)-2:0] fe_active,
     input logic              seq_mask_clear,
     input logic              seq_mask_load,
     input logic [(1<<M)-2:0] seq_mask_data,
@@ -46,10 +46,7 @@ module gd_xmask_chk #(
     end
   end
 
-  always_comb begin
-    ref_blocked = ref_unload;
-    for (int i = 0; i < NCH; i++) if (i >= int'(fe_chains)) ref_blocked[i] = 1'b1;
-  end
+  assign ref_blocked = ref_unload | ~fe_active;
 
   // MASKED DATA
   a_masked_zero :
@@ -90,7 +87,7 @@ bind gd_xmask gd_xmask_chk #(
 ) u_xmask_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .fe_chains       (fe_chains),
+    .fe_active       (fe_active),
     .seq_mask_clear  (seq_mask_clear),
     .seq_mask_load   (seq_mask_load),
     .seq_mask_data   (seq_mask_data),

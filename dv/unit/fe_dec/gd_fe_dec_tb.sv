@@ -42,6 +42,7 @@ module gd_fe_dec_tb;
   wire                   fe_start;
   wire                   fe_stop;
   wire [  GD_CHAN_W-1:0] fe_chains;
+  wire [        NCH-1:0] fe_active;
   wire [   GD_LEN_W-1:0] fe_length_m1;
   wire [   GD_IDX_W-1:0] fe_depth_m1;
   wire [            2:0] fe_cadence_m1;
@@ -99,6 +100,7 @@ module gd_fe_dec_tb;
       .fe_start              (fe_start),
       .fe_stop               (fe_stop),
       .fe_chains             (fe_chains),
+      .fe_active             (fe_active),
       .fe_length_m1          (fe_length_m1),
       .fe_depth_m1           (fe_depth_m1),
       .fe_cadence_m1         (fe_cadence_m1),
