@@ -9,7 +9,7 @@ DESIGN_FILES := -f rtl/gd_codec.f dv/models/fakeram7_256x256.v
 CHECKER_FILES := -f dv/sva/gd_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: lint elab test formal coverage mutants synth
+.PHONY: lint elab test formal coverage mutants synth crosscheck
 
 # LINT
 lint:
@@ -68,3 +68,17 @@ synth:
 	mkdir -p build/synth
 	TMPDIR=/tmp $(FLOW) synth
 	TMPDIR=/tmp $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
+# GALOIS CROSS-CHECK
+# Not in CI. The unit run is repeated with the record dump, and its status is kept so that the
+# comparison still reports when the testbench fails.
+CROSSCHECK_WORKERS ?= $(shell nproc)
+
+crosscheck:
+	rm -rf build/crosscheck/vectors_m9 build/crosscheck/diag_decoder_m9.records
+	mkdir -p build/crosscheck
+	status=0; \
+	BUILD=$(CURDIR)/build/crosscheck RECORDS=1 bash dv/unit/diag_decoder/run.sh || status=1; \
+	$(PYTHON) dv/unit/diag_decoder/crosscheck.py --vectors build/crosscheck/vectors_m9 \
+	  --records build/crosscheck/diag_decoder_m9.records --workers $(CROSSCHECK_WORKERS) || status=1; \
+	exit $$status

@@ -104,7 +104,7 @@ def main():
     parser.add_argument("--random", type=int, default=10000, help="three- and four-chain cases each")
     parser.add_argument("--short", type=int, default=400, help="cases with N below 2^M - 1")
     parser.add_argument("--double-sample", type=int, default=1000, help="double failures also run through the decoder")
-    parser.add_argument("--workers", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--workers", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     rng = random.Random(args.seed)

@@ -16,6 +16,13 @@ if [ -n "${COVERAGE_DATA:-}" ]; then
   coverage_run() { echo "+verilator+coverage+file+$COVERAGE_DATA/unit_$1.dat"; }
 fi
 
+# RECORD DUMP
+# With RECORDS set, each simulation also writes the records it saw to a file in the build folder.
+records_run() { :; }
+if [ -n "${RECORDS:-}" ]; then
+  records_run() { echo "+records=$BUILD/$1.records"; }
+fi
+
 mkdir -p "$BUILD"
 cd "$ROOT" || exit 1
 
@@ -45,7 +52,7 @@ run_build() {
     return
   fi
 
-  timeout "$SIM_TIMEOUT" "$obj/sim" +vectors="$vectors" $(coverage_run "$name") >"$log.sim.log" 2>&1
+  timeout "$SIM_TIMEOUT" "$obj/sim" +vectors="$vectors" $(coverage_run "$name") $(records_run "$name") >"$log.sim.log" 2>&1
   local rc=$?
   grep -v '^- ' "$log.sim.log"
   if [ $rc -ne 0 ]; then

@@ -15,6 +15,8 @@ module tb_gd_diag_decoder;
   logic [31:0] case_count[1];
   int num_cases;
   string vectors;
+  string record_path;
+  int record_file = 0;  // open only with +records
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -111,6 +113,15 @@ module tb_gd_diag_decoder;
       if (dd_rec_valid && fl_ready) begin
         records <= records + 1;
         check_index <= check_index + 1;
+        if (record_file != 0)
+          $fdisplay(
+              record_file,
+              "%05h %0d %03h %03h",
+              dd_rec_pattern,
+              dd_rec_kind,
+              dd_rec_chain_a,
+              dd_rec_chain_b
+          );
         if (check_index >= num_cases) begin
           report("record without a syndrome");
         end else begin
@@ -157,6 +168,10 @@ module tb_gd_diag_decoder;
       $finish;
     end
     $readmemh({vectors, "/cases.hex"}, cases, 0, num_cases - 1);
+    if ($value$plusargs("records=%s", record_path)) begin
+      record_file = $fopen(record_path, "w");
+      if (record_file == 0) $fatal(1, "FAIL diag_decoder_m%0d: cannot write %s", M, record_path);
+    end
     issue_index = 0;
     check_index = 0;
     errors = 0;
@@ -182,6 +197,7 @@ module tb_gd_diag_decoder;
     if (kinds[0] != 0) errors++;
     if (bubbles != 0) errors++;
     if (records != num_cases) errors++;
+    if (record_file != 0) $fclose(record_file);
     if (errors == 0) $display("PASS diag_decoder_m%0d", M);
     else $display("FAIL diag_decoder_m%0d: %0d errors", M, errors);
     $finish;
