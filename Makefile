@@ -64,10 +64,15 @@ formal:
 	done
 
 # SYNTHESIS AND TIMING OF THE FULL BUILD
+# A second run in its own flow variant keeps every module, only to count cells and flops per unit.
+SYNTH_UNITS := FLOW_VARIANT=units SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
 synth:
 	mkdir -p build/synth
 	TMPDIR=/tmp $(FLOW) synth
 	TMPDIR=/tmp $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) synth
+	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_units
 
 # GALOIS CROSS-CHECK
 # Not in CI. The unit run is repeated with the record dump, and its status is kept so that the

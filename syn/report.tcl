@@ -4,13 +4,49 @@ load_design 1_synth.odb 1_synth.sdc
 # CELLS
 set cells 0
 set macros 0
+set macro_masters {}
 foreach inst [[ord::get_db_block] getInsts] {
   incr cells
   if {[[$inst getMaster] isBlock]} {
     incr macros
+    lappend macro_masters [[$inst getMaster] getName]
   }
 }
-puts "cells: $cells, of which macros: $macros"
+
+# The SRAM macros have clocked timing checks, so they are taken out of the register list.
+set flop_names {}
+foreach flop [all_registers -cells -edge_triggered] {
+  if {[lsearch -exact $macro_masters [get_property $flop ref_name]] < 0} {
+    lappend flop_names [get_full_name $flop]
+  }
+}
+puts "cells: $cells, of which macros: $macros, flops: [llength $flop_names]"
+
+# CELLS PER UNIT
+# The run with SYNTH_HIERARCHICAL=1 keeps every module, so an instance name begins with its unit.
+# It reports only this split, because the totals and timing of record come from the flat run.
+proc unit_of {name} {
+  set path [split $name /]
+  expr {[llength $path] > 1 ? [lindex $path 0] : "top"}
+}
+
+if {[env_var_equals SYNTH_HIERARCHICAL 1]} {
+  set unit_cells [dict create]
+  set unit_flops [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    dict incr unit_cells [unit_of [$inst getName]]
+  }
+  foreach name $flop_names {
+    dict incr unit_flops [unit_of $name]
+  }
+  puts [format "%-18s %8s %8s" unit cells flops]
+  foreach unit [lsort [dict keys $unit_cells]] {
+    set flops [expr {[dict exists $unit_flops $unit] ? [dict get $unit_flops $unit] : 0}]
+    puts [format "%-18s %8d %8d" $unit [dict get $unit_cells $unit] $flops]
+  }
+  exit
+}
+
 report_cell_usage
 
 # SETUP PATHS
