@@ -39,12 +39,14 @@ elab:
 	done
 
 # TESTS
+# The suite runs on the testbenches built with line and user coverage and is
+# recorded, so that the coverage target reports on it without a second run.
 test:
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_codec_regs.h
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --keep-coverage
 
 # COVERAGE
-# The whole suite again on testbenches built with line and user coverage.
+# The whole suite runs again only when a source has changed since the recorded run.
 coverage:
 	$(PYTHON) dv/run_tests.py --coverage
 
@@ -53,15 +55,20 @@ mutants:
 	bash dv/mutants/run_all.sh
 
 # FORMAL PROOFS AT M = 4
-# sby keeps a status database per folder, so the tasks run one after the other.
+# Every task has its own work folder and status database, so the tasks run side
+# by side, the longest first. A task passes only with its DONE (PASS) line.
+FORMAL_TASKS := shift_seq:progress diag_decoder:bmc diag_decoder:prove shift_seq:queue
+
 formal:
+	rm -rf build/formal
 	mkdir -p build/formal
-	cd dv/formal && for task in bmc prove; do \
-	  sby -f -d ../../build/formal/diag_decoder_$$task gd_diag_decoder.sby $$task; \
-	done
-	cd dv/formal && for task in queue progress; do \
-	  sby -f -d ../../build/formal/shift_seq_$$task gd_shift_seq.sby $$task; \
-	done
+	printf '%s\n' $(FORMAL_TASKS) | xargs -P $$(nproc) -n 1 bash -c 'set -u; \
+	  unit=$${0%:*}; task=$${0#*:}; folder=build/formal/$${unit}_$$task; \
+	  (cd dv/formal && sby -f -d ../../$$folder gd_$$unit.sby $$task) > $$folder.log 2>&1; \
+	  if [ $$? -eq 0 ]; then tail -n 1 $$folder.log; else tail -n 20 $$folder.log; fi' ; \
+	passed=$$(grep -l 'DONE (PASS, rc=0)' build/formal/*.log | wc -l); \
+	echo "$$passed passed, $$(($(words $(FORMAL_TASKS)) - passed)) failed"; \
+	[ "$$passed" -eq $(words $(FORMAL_TASKS)) ]
 
 # SYNTHESIS AND TIMING OF THE FULL BUILD
 # A second run in its own flow variant keeps every module, only to count cells and flops per unit.

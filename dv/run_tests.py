@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import hashlib
 import json
 import os
 import re
@@ -17,6 +18,8 @@ TESTS = os.path.join(ROOT, "build", "tests")
 BUILDS = (9, 4)
 COVERAGE = os.path.join(ROOT, "build", "cov")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+RECORD = os.path.join(COVERAGE, "run.json")
+LARGE_SOURCE = 2 << 20  # bytes of generated C++
 
 DIRECTED = (
     "registers",
@@ -43,9 +46,9 @@ class Result:
         self.coverage = coverage
 
 
-def run(command, log_path, timeout, env=None):
+def run(command, log_path, timeout, env=None, mode="w"):
     start = time.time()
-    with open(log_path, "w") as log:
+    with open(log_path, mode) as log:
         try:
             completed = subprocess.run(
                 command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, env=env
@@ -68,26 +71,89 @@ def read_lines(path):
 
 
 # BUILDS
+def cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def fingerprints(folder):
+    prints = {}
+    if os.path.isdir(folder):
+        for name in os.listdir(folder):
+            if name.endswith((".cpp", ".h", ".mk")):
+                path = os.path.join(folder, name)
+                with open(path, "rb") as handle:
+                    prints[name] = (hashlib.sha1(handle.read()).hexdigest(),
+                                    os.stat(path).st_mtime_ns)
+    return prints
+
+
+# Verilator rewrites every output file. A file whose text did not change gets
+# its old time back, so make recompiles only what a source edit reached.
+def restore_times(folder, prints):
+    for name, (digest, mtime) in prints.items():
+        path = os.path.join(folder, name)
+        if os.path.exists(path):
+            with open(path, "rb") as handle:
+                if hashlib.sha1(handle.read()).hexdigest() == digest:
+                    os.utime(path, ns=(mtime, mtime))
+
+
+# A folder built with other options is cleared first. A build of the same
+# command in another tree, such as the unmutated copy of a mutant run, seeds an
+# empty folder with its objects.
+def seed_folder(folder, command):
+    if os.path.exists(os.path.join(folder, "command.txt")):
+        if read_lines(os.path.join(folder, "command.txt")) == [command]:
+            return
+        shutil.rmtree(folder)
+    reuse = os.environ.get("GD_REUSE_ROOT")
+    if not reuse:
+        return
+    source = os.path.join(reuse, os.path.relpath(folder, ROOT))
+    if read_lines(os.path.join(source, "command.txt")) != [command]:
+        return
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(source, folder, symlinks=True)
+
+
+# The testbench initial block becomes one C++ function of some 90,000 lines.
+# Files that large are compiled without optimization, because -Os spends
+# minutes on them and they are not where the simulation spends its time.
+def large_file_rules(folder):
+    rules = []
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name)
+        if name.endswith(".cpp") and not name.endswith("__Slow.cpp") and \
+                os.path.getsize(path) > LARGE_SOURCE:
+            target = name[:-4] + ".o"
+            rules.append("%s: OPT_FAST = -O0\n" % target)
+            rules.append("%s: VK_PCH_I_FAST = -include Vtb_top__pch.h\n" % target)
+    path = os.path.join(folder, "large_files.mk")
+    with open(path, "w") as handle:
+        handle.writelines(rules)
+    return path
+
+
 def build(m, jobs, coverage):
     folder = os.path.join(BUILD, "m%d" % m)
-    os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
     command = [
         "verilator",
-        "--binary",
+        "--cc",
+        "--exe",
+        "--main",
         "--timing",
         "--assert",
         "-Wno-fatal",
         "--timescale",
         "1ns/1ps",
-        "-j",
-        str(jobs),
         "-GM=%d" % m,
     ] + (COVERAGE_FLAGS if coverage else []) + [
         "--top-module",
         "tb_top",
-        "-Mdir",
-        folder,
         "-o",
         "tb",
         "-f",
@@ -100,14 +166,26 @@ def build(m, jobs, coverage):
     ]
     missing = [path for path in file_list_entries() if not os.path.exists(os.path.join(ROOT, path))]
     if missing:
+        os.makedirs(folder, exist_ok=True)
         with open(log, "w") as handle:
             handle.write("missing sources: %s\n" % " ".join(missing))
         return None, "missing " + ", ".join(missing)
-    code, _ = run(command, log, 3600)
+    signature = " ".join(command) + " MAKEFLAGS=" + os.environ.get("MAKEFLAGS", "")
+    seed_folder(folder, signature)
+    os.makedirs(folder, exist_ok=True)
+    prints = fingerprints(folder)
+    code, _ = run(command + ["-Mdir", folder], log, 3600)
     binary = os.path.join(folder, "tb")
+    if code == 0:
+        restore_times(folder, prints)
+        with open(os.path.join(folder, "command.txt"), "w") as handle:
+            handle.write(signature + "\n")
+        env = dict(os.environ, MAKEFILES=large_file_rules(folder))
+        code, _ = run(["make", "-C", folder, "-f", "Vtb_top.mk", "-j", str(jobs)], log, 3600, env,
+                      "a")
     if code != 0 or not os.path.exists(binary):
         errors = [line for line in read_lines(log) if line.startswith("%Error")]
-        return None, errors[0] if errors else "verilator failed, see %s" % log
+        return None, errors[0] if errors else "build failed, see %s" % log
     return binary, ""
 
 
@@ -153,25 +231,20 @@ def simulate(binary, name, arguments, log, args):
     return result
 
 
-def vector_test(case, binaries, args):
-    name = os.path.splitext(os.path.basename(case))[0]
+def case_name(case):
+    return os.path.splitext(os.path.basename(case))[0]
+
+
+def vector_test(case, binaries, vectors, args):
+    name = case_name(case)
     folder = os.path.join(TESTS, name)
-    os.makedirs(folder, exist_ok=True)
-    try:
-        with open(case) as handle:
-            m = int(json.load(handle).get("m", 9))
-    except (OSError, ValueError, TypeError) as error:
-        return Result(name, False, "unreadable case file: %s" % error)
+    m = case_build(case)
+    if m is None:
+        return Result(name, False, "unreadable case file %s" % case)
     if m not in binaries:
         return Result(name, False, "no build for m = %d" % m)
     binary, why = binaries[m]
-    generator = os.path.join(ROOT, "dv", "model", "gd_gen.py")
-    if not os.path.exists(generator):
-        return Result(name, False, "dv/model/gd_gen.py missing")
-    code, _ = run(
-        [sys.executable, generator, case, "-o", folder], os.path.join(folder, "gen.log"), args.timeout
-    )
-    if code != 0:
+    if not vectors.get(name):
         return Result(name, False, "vector generation failed, see %s/gen.log" % folder)
     if binary is None:
         return Result(name, False, "m%d build failed: %s" % (m, why))
@@ -188,6 +261,81 @@ def directed_test(test, m, binaries, args):
     os.makedirs(folder, exist_ok=True)
     return simulate(binary, name, ["+test=%s" % test, "+name=%s" % name],
                     os.path.join(folder, name + ".log"), args)
+
+
+# VECTORS
+# galois compiles its decoder once per process, which takes most of the time
+# of a case, so each generator process is given a batch of cases.
+def model_stamp(case):
+    digest = hashlib.sha1()
+    for path in [case] + sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.py"))):
+        with open(path, "rb") as handle:
+            digest.update(os.path.basename(path).encode() + b"\0" + handle.read())
+    return digest.hexdigest()
+
+
+def vectors_ready(folder, stamp):
+    return read_lines(os.path.join(folder, "stamp.txt")) == [stamp] and \
+        os.path.exists(os.path.join(folder, "summary.hex"))
+
+
+# Vectors of an unchanged case and model are taken from the folder of an
+# earlier run, or from the same folder of the reuse tree.
+def reuse_vectors(case):
+    folder = os.path.join(TESTS, case_name(case))
+    stamp = model_stamp(case)
+    if vectors_ready(folder, stamp):
+        return True
+    reuse = os.environ.get("GD_REUSE_ROOT")
+    if reuse:
+        source = os.path.join(reuse, os.path.relpath(folder, ROOT))
+        if vectors_ready(source, stamp):
+            shutil.rmtree(folder, ignore_errors=True)
+            shutil.copytree(source, folder)
+            return True
+    return False
+
+
+def generate(batch, number, timeout):
+    for case in batch:
+        folder = os.path.join(TESTS, case_name(case))
+        os.makedirs(folder, exist_ok=True)
+        if os.path.exists(os.path.join(folder, "stamp.txt")):
+            os.remove(os.path.join(folder, "stamp.txt"))
+    log = os.path.join(TESTS, "gen_%d.log" % number)
+    generator = os.path.join(ROOT, "dv", "model", "gd_gen.py")
+    if not os.path.exists(generator):
+        lines = ["dv/model/gd_gen.py missing"]
+    else:
+        output = TESTS if len(batch) > 1 else os.path.join(TESTS, case_name(batch[0]))
+        run([sys.executable, generator] + batch + ["-o", output], log, timeout * len(batch))
+        lines = read_lines(log)
+    done = {}
+    for case in batch:
+        name = case_name(case)
+        own = [line for line in lines if line.startswith(name + ": ")]
+        passed = any(re.match(r"^%s: \d+ cycles, " % re.escape(name), line) for line in own) \
+            and not any(line.startswith(name + ": FAIL") for line in own)
+        folder = os.path.join(TESTS, name)
+        with open(os.path.join(folder, "gen.log"), "w") as handle:
+            handle.write("\n".join(own or ["no result line, see %s" % log]) + "\n")
+        if passed:
+            with open(os.path.join(folder, "stamp.txt"), "w") as handle:
+                handle.write(model_stamp(case) + "\n")
+        done[name] = bool(passed)
+    return done
+
+
+def batches(cases, jobs):
+    groups = {}
+    for case in cases:
+        groups.setdefault(case_build(case), []).append(case)
+    out = []
+    for m in sorted(groups, key=str):
+        members = groups[m]
+        count = max(1, min(jobs, (len(members) + 7) // 8))
+        out += [members[index::count] for index in range(count)]
+    return out
 
 
 # COVERAGE
@@ -217,7 +365,53 @@ def coverage_report(results, args):
     command = [sys.executable, os.path.join(ROOT, "dv", "coverage_report.py"), merged]
     if args.details:
         command.append("--details")
+    sys.stdout.flush()
     return subprocess.run(command, cwd=ROOT).returncode
+
+
+# RECORDED RUN
+# make test runs the suite on the coverage builds and records it, so that make
+# coverage reports on that run as long as no source has changed since.
+def run_stamp(args):
+    digest = hashlib.sha1()
+    for top in ("rtl", "dv"):
+        for folder, folders, files in os.walk(os.path.join(ROOT, top)):
+            folders[:] = sorted(name for name in folders if name != "__pycache__")
+            for name in sorted(files):
+                if not name.endswith(".pyc"):
+                    path = os.path.join(folder, name)
+                    with open(path, "rb") as handle:
+                        digest.update(os.path.relpath(path, ROOT).encode() + b"\0" +
+                                      handle.read())
+    try:
+        version = subprocess.run(["verilator", "--version"], capture_output=True,
+                                 text=True).stdout
+    except OSError:
+        version = "no verilator"
+    digest.update(json.dumps([version, sys.version, args.filter, args.m, args.seed,
+                              args.timeout]).encode())
+    return digest.hexdigest()
+
+
+def save_record(stamp, results):
+    with open(RECORD, "w") as handle:
+        json.dump({"stamp": stamp, "results": [vars(result) for result in results]}, handle,
+                  indent=1)
+
+
+def load_record(stamp):
+    try:
+        with open(RECORD) as handle:
+            record = json.load(handle)
+        results = [Result(**fields) for fields in record["results"]]
+    except (OSError, ValueError, KeyError, TypeError):
+        return None
+    if record.get("stamp") != stamp or not results:
+        return None
+    if any(result.coverage and not os.path.exists(coverage_file(result.name))
+           for result in results):
+        return None
+    return results
 
 
 # UNIT TESTBENCHES AND MODEL
@@ -287,77 +481,9 @@ def selected(name, patterns):
     return False
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Build the testbench and run the test suite.")
-    parser.add_argument("filter", nargs="*", help="test name substrings or glob patterns")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per step")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--m", type=int, choices=BUILDS, action="append",
-                        help="run only the tests of this build (repeatable)")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with coverage into build/cov and report it")
-    parser.add_argument("--details", action="store_true",
-                        help="with --coverage, list every line and arm not covered")
-    args = parser.parse_args()
-    global BUILD, TESTS
-    if args.coverage:
-        BUILD = os.path.join(COVERAGE, "tb")
-        TESTS = os.path.join(COVERAGE, "tests")
-        shutil.rmtree(os.path.join(COVERAGE, "data"), ignore_errors=True)
-        os.makedirs(os.path.join(COVERAGE, "data"))
-    builds = tuple(args.m) if args.m else BUILDS
-    os.makedirs(BUILD, exist_ok=True)
-    os.makedirs(TESTS, exist_ok=True)
-
-    cases = sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json")))
-    cases = [case for case in cases if selected(os.path.splitext(os.path.basename(case))[0],
-                                                args.filter)
-             and (not args.m or case_build(case) in builds)]
-    directed = [(test, m) for test in DIRECTED for m in builds
-                if selected("%s_m%d" % (test, m), args.filter)]
-    units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
-    units = [script for script in units
-             if selected(os.path.basename(os.path.dirname(script)), args.filter)]
-    model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
-        os.path.join(ROOT, "dv", "model", "*_test.py"))
-    run_model = bool(model_files) and selected("model_pytest", args.filter)
-
-    # The two builds run side by side and share the cores.
-    needed = set(m for _, m in directed)
-    for case in cases:
-        try:
-            with open(case) as handle:
-                needed.add(int(json.load(handle).get("m", 9)))
-        except (OSError, ValueError, TypeError):
-            pass
-    binaries = {}
-    needed &= set(builds)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(needed))) as pool:
-        futures = {m: pool.submit(build, m, max(1, args.jobs // max(1, len(needed))),
-                                  args.coverage)
-                   for m in needed}
-        for m, future in futures.items():
-            binaries[m] = future.result()
-            if binaries[m][0] is None:
-                print("build m%d failed: %s" % (m, binaries[m][1]), flush=True)
-
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(vector_test, case, binaries, args) for case in cases]
-        futures += [pool.submit(directed_test, test, m, binaries, args) for test, m in directed]
-        unit_futures = [pool.submit(unit_tests, script, args) for script in units]
-        model_future = pool.submit(model_tests, args) if run_model else None
-        for future in futures:
-            results.append(future.result())
-        for future in unit_futures:
-            results.extend(future.result())
-        if model_future is not None:
-            results.append(model_future.result())
-
-    # RESULT TABLE
+def result_table(results, skipped):
     known = known_failures()
-    width = max([len(result.name) for result in results] + [4])
+    width = max([len(result.name) for result in results] + [len(name) for name in skipped] + [4])
     passed = failed = 0
     print("%-*s  %-13s  %7s  %s" % (width, "test", "result", "seconds", "detail"))
     for result in results:
@@ -372,13 +498,157 @@ def main():
             failed += 1
         detail = result.detail if len(result.detail) <= 120 else result.detail[:117] + "..."
         print("%-*s  %-13s  %7.1f  %s" % (width, result.name, status, result.seconds, detail))
+    for name in skipped:
+        print("%-*s  %-13s  %7s  %s" % (width, name, "not run", "-", "stopped at the first failure"))
     if not results:
         failed += 1
         print("no test selected")
     print("%d passed, %d failed" % (passed, failed))
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build the testbench and run the test suite.")
+    parser.add_argument("filter", nargs="*", help="test name substrings or glob patterns")
+    parser.add_argument("-j", "--jobs", type=int, default=cores())
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per step")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--m", type=int, choices=BUILDS, action="append",
+                        help="run only the tests of this build (repeatable)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="report coverage of the recorded run of the same sources, or run "
+                        "the suite with coverage into build/cov and report it")
+    parser.add_argument("--keep-coverage", action="store_true",
+                        help="run the suite with coverage into build/cov and record it for a "
+                        "later --coverage, without the report")
+    parser.add_argument("--fail-fast", action="store_true",
+                        default=os.environ.get("GD_FAIL_FAST") == "1",
+                        help="start no test after the first failure (also GD_FAIL_FAST=1)")
+    parser.add_argument("--details", action="store_true",
+                        help="with --coverage, list every line and arm not covered")
+    args = parser.parse_args()
+    report = args.coverage
+    args.coverage = args.coverage or args.keep_coverage
+    global BUILD, TESTS
+    stamp = None
     if args.coverage:
+        BUILD = os.path.join(COVERAGE, "tb")
+        TESTS = os.path.join(COVERAGE, "tests")
+        stamp = run_stamp(args)
+        recorded = load_record(stamp) if report else None
+        if recorded is not None:
+            print("reusing the run recorded in %s" % os.path.relpath(RECORD, ROOT))
+            failed = result_table(recorded, [])
+            print()
+            return 1 if coverage_report(recorded, args) != 0 or failed else 0
+        if os.path.exists(RECORD):
+            os.remove(RECORD)
+        shutil.rmtree(os.path.join(COVERAGE, "data"), ignore_errors=True)
+        os.makedirs(os.path.join(COVERAGE, "data"))
+    builds = tuple(args.m) if args.m else BUILDS
+    os.makedirs(BUILD, exist_ok=True)
+    os.makedirs(TESTS, exist_ok=True)
+
+    # SELECTION
+    cases = sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json")))
+    cases = [case for case in cases if selected(case_name(case), args.filter)
+             and (not args.m or case_build(case) in builds)]
+    directed = [(test, m) for test in DIRECTED for m in builds
+                if selected("%s_m%d" % (test, m), args.filter)]
+    units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
+    units = [script for script in units
+             if selected(os.path.basename(os.path.dirname(script)), args.filter)]
+    model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
+        os.path.join(ROOT, "dv", "model", "*_test.py"))
+    run_model = bool(model_files) and selected("model_pytest", args.filter)
+    needed = set(m for _, m in directed) | set(case_build(case) for case in cases)
+    needed &= set(builds)
+
+    # ORDER
+    # A test named whole on the command line is the one most likely to fail, so
+    # it starts first. The long unit runs start early to keep every core busy.
+    tests = [("case", case_name(case), case) for case in cases]
+    tests += [("directed", "%s_m%d" % (test, m), (test, m)) for test, m in directed]
+    order = sorted(range(len(tests)), key=lambda index: tests[index][1] not in args.filter)
+
+    # RUN
+    vectors = {}
+    pending = []
+    for case in cases:
+        if case_build(case) is None:
+            vectors[case_name(case)] = False
+        elif reuse_vectors(case):
+            vectors[case_name(case)] = True
+        else:
+            pending.append(case)
+    binaries = {}
+    results = {}
+    stopped = False
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = {}
+        for m in needed:
+            jobs[pool.submit(build, m, max(1, args.jobs // len(needed)), args.coverage)] = ("build", m)
+        for number, batch in enumerate(batches(pending, args.jobs)):
+            jobs[pool.submit(generate, batch, number, args.timeout)] = ("vectors", number)
+        for script in units:
+            jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
+        if run_model:
+            jobs[pool.submit(model_tests, args)] = ("model", None)
+        waiting = [tests[index] for index in order]
+        while jobs:
+            done, _ = concurrent.futures.wait(jobs, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = jobs.pop(future)
+                if future.cancelled():
+                    continue
+                value = future.result()
+                if kind == "build":
+                    binaries[key] = value
+                    if value[0] is None:
+                        print("build m%d failed: %s" % (key, value[1]), flush=True)
+                elif kind == "vectors":
+                    vectors.update(value)
+                elif kind == "model":
+                    results[(kind, key)] = [value]
+                else:
+                    results[(kind, key)] = value
+            if args.fail_fast and not stopped and any(
+                    not result.passed for value in results.values()
+                    for result in (value if isinstance(value, list) else [value])):
+                stopped = True
+                for future in list(jobs):
+                    if jobs[future][0] != "build" and future.cancel():
+                        del jobs[future]
+            if stopped:
+                continue
+            for test in list(waiting):
+                kind, name, item = test
+                m = case_build(item) if kind == "case" else item[1]
+                if m in needed and m not in binaries:
+                    continue
+                if kind == "case" and name not in vectors:
+                    continue
+                waiting.remove(test)
+                if kind == "case":
+                    future = pool.submit(vector_test, item, binaries, vectors, args)
+                else:
+                    future = pool.submit(directed_test, item[0], item[1], binaries, args)
+                jobs[future] = (kind, name)
+
+    # RESULT TABLE
+    ordered = [results[(kind, name)] for kind, name, _ in tests if (kind, name) in results]
+    for key in [("unit", script) for script in units] + [("model", None)]:
+        ordered += results.get(key, [])
+    skipped = [name for kind, name, _ in tests if (kind, name) not in results]
+    if not stopped and skipped:
+        ordered += [Result(name, False, "did not run") for name in skipped]
+        skipped = []
+    if args.coverage and not stopped and stamp == run_stamp(args):
+        save_record(stamp, ordered)
+    failed = result_table(ordered, skipped)
+    if report:
         print()
-        if coverage_report(results, args) != 0:
+        if coverage_report(ordered, args) != 0:
             return 1
     return 1 if failed else 0
 

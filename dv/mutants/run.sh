@@ -88,6 +88,17 @@ if [ "$line" = "gone" ]; then
   finish line-gone - - "old text not found"
 fi
 
+# REUSE
+# A mutant starts from the build and the vectors of its test on the unmutated
+# copy, and its test stops at the first failure.
+if [ $clean -eq 0 ]; then
+  number=$(python3 -c 'import csv,sys; tests = sorted(set(r["test"] for r in csv.DictReader(open(sys.argv[1])))); print(tests.index(sys.argv[2]))' "$table" "$test_command")
+  if [ -d "$root/build/mutants/clean_$number" ]; then
+    export GD_REUSE_ROOT="$root/build/mutants/clean_$number"
+  fi
+  export GD_FAIL_FAST=1
+fi
+
 # ELABORATION
 # A mutant that does not elaborate in both builds is no kill.
 if [ $clean -eq 0 ]; then

@@ -41,22 +41,23 @@ table="$MUTANT_TABLE"
 tests=$(python3 -c 'import csv,sys; print(len(set(r["test"] for r in csv.DictReader(open(sys.argv[1])))))' "$table")
 
 # RUNS
-# Each test command also runs once on an unmutated copy, because a kill only
-# counts when the same test passes without the fault. The slow unit
-# testbenches are started first.
+# Each test command first runs once on an unmutated copy, because a kill only
+# counts when the same test passes without the fault. The mutants then start
+# from those copies, the longest first. Rows expected to survive run their
+# whole test and most of them an equivalence proof, and the unit testbenches
+# build twice.
 start=$(date +%s)
-{
-  for ((number = 0; number < tests; number++)); do
-    echo "--clean clean_$number"
-  done
-  python3 - "$table" "${ids[@]}" <<'EOF'
+for ((number = 0; number < tests; number++)); do
+  echo "--clean clean_$number"
+done | xargs -P "$jobs" -L 1 bash "$here/run.sh"
+python3 - "$table" "${ids[@]}" <<'EOF' | xargs -P "$jobs" -L 1 bash "$here/run.sh"
 import csv, sys
 rows = {r["id"]: r for r in csv.DictReader(open(sys.argv[1]))}
 wanted = [i for i in sys.argv[2:] if i in rows]
-wanted.sort(key=lambda i: (not rows[i]["test"].startswith("bash"), int(i)))
+wanted.sort(key=lambda i: (rows[i]["status"] != "equivalent", rows[i]["status"] != "waived",
+                           not rows[i]["test"].startswith("bash"), int(i)))
 print("\n".join(wanted))
 EOF
-} | xargs -P "$jobs" -L 1 bash "$here/run.sh"
 seconds=$(($(date +%s) - start))
 
 # RESULTS

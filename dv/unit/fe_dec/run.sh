@@ -47,12 +47,44 @@ done
 while read -r file; do
   case $file in
     +* | "" | rtl/gd_codec.v) ;;
-    *) [ -f "$root/$file" ] && sources+=("$root/$file") ;;
+    *) [ -f "$root/$file" ] && sources+=("$file") ;;
   esac
 done <"$root/rtl/gd_codec.f"
 for file in gd_stream_fe_chk.sv gd_index_dec_chk.sv; do
-  [ -f "$root/dv/sva/$file" ] && sources+=("$root/dv/sva/$file")
+  [ -f "$root/dv/sva/$file" ] && sources+=("dv/sva/$file")
 done
+
+# BUILD REUSE
+# Verilator is given relative paths, so that another copy of the tree generates
+# the same C++. A folder built with other options is cleared, an empty one is
+# seeded from the same build in GD_REUSE_ROOT, and files whose text did not
+# change keep their old times, so make recompiles only what a source edit reached.
+verilate() {
+  local folder=$1
+  shift
+  local flags="$* MAKEFLAGS=${MAKEFLAGS:-}"
+  local reuse="${GD_REUSE_ROOT:-}/${folder#"$root"/}"
+  if [ -d "$folder" ] && [ "$(cat "$folder/flags.txt" 2>/dev/null)" != "$flags" ]; then
+    rm -rf "$folder"
+  fi
+  if [ -n "${GD_REUSE_ROOT:-}" ] && [ ! -d "$folder" ] &&
+    [ "$(cat "$reuse/flags.txt" 2>/dev/null)" = "$flags" ]; then
+    cp -a "$reuse" "$folder"
+  fi
+  rm -rf "$folder.before"
+  mkdir -p "$folder" "$folder.before"
+  cp -p "$folder"/*.cpp "$folder"/*.h "$folder"/*.mk "$folder.before"/ 2>/dev/null
+  (cd "$root" && verilator --cc --exe --main -Mdir "$folder" "$@") || return 1
+  echo "$flags" >"$folder/flags.txt"
+  for before in "$folder.before"/*; do
+    [ -e "$before" ] || continue
+    if cmp -s "$before" "$folder/${before##*/}"; then
+      touch -r "$before" "$folder/${before##*/}"
+    fi
+  done
+  rm -rf "$folder.before"
+  make -C "$folder" -f Vgd_fe_dec_tb.mk -j "$(nproc)"
+}
 
 # VECTORS AND BUILDS
 run_build() {
@@ -63,10 +95,9 @@ run_build() {
     echo "FAIL fe_dec_m$m: vector generator failed, see $folder/gen.log"
     return
   fi
-  if ! verilator --binary --timing --assert -Wno-fatal -j 4 "${coverage_build[@]}" \
-    -GM="$m" --top-module gd_fe_dec_tb \
-    -I"$root/rtl/include" -y "$root/rtl" -Mdir "$folder/obj" -o tb \
-    "${sources[@]}" "$here/gd_fe_dec_tb.sv" >"$folder/build.log" 2>&1; then
+  if ! verilate "$folder/obj" --timing --assert -Wno-fatal "${coverage_build[@]}" \
+    -GM="$m" --top-module gd_fe_dec_tb -Irtl/include -y rtl -o tb \
+    "${sources[@]}" dv/unit/fe_dec/gd_fe_dec_tb.sv >"$folder/build.log" 2>&1; then
     echo "FAIL fe_dec_m$m: build failed, see $folder/build.log"
     return
   fi
