@@ -9,7 +9,7 @@ DESIGN_FILES := -f rtl/gd_codec.f dv/models/fakeram7_256x256.v
 CHECKER_FILES := -f dv/sva/gd_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: lint elab test formal coverage mutants synth crosscheck
+.PHONY: lint elab test formal coverage mutants synth crosscheck gls
 
 # LINT
 lint:
@@ -94,3 +94,9 @@ crosscheck:
 	$(PYTHON) dv/unit/diag_decoder/crosscheck.py --vectors build/crosscheck/vectors_m9 \
 	  --records build/crosscheck/diag_decoder_m9.records --workers $(CROSSCHECK_WORKERS) || status=1; \
 	exit $$status
+
+# GATE-LEVEL CHECK OF THE M = 4 NETLIST
+# Not in CI. The netlist is synthesized into build/gls/flow again only when an RTL or flow
+# file is newer. The bound checkers and cover points read RTL internals and are left out.
+gls:
+	FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) bash dv/gls/run.sh

@@ -722,6 +722,11 @@ the logic behind it is in reset from then until three clocks after release.
 Signals that cross into the other domain are gated one clock before a domain
 enters reset, so neither domain can sample a half-cleared value.
 
+A reset pulse on either pin must last at least three clocks. At power-up both
+pins must be held low for at least three clocks with ``clk`` running. Until
+then the outputs are undefined, and from the first clock after release every
+output is known.
+
 ``rst_n`` alone resets the codec datapath: front end, decoder, dictionary store
 pipeline (the dictionary contents are kept, except that a write still in flight
 may be lost), sequencer, mask, compactor,
