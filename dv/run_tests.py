@@ -36,6 +36,10 @@ DIRECTED = (
     "capture_reset_lat20",
 )
 
+# These pick their reset point from the seed, so they run on four seeds from --seed.
+SEEDED = ("codec_reset", "apb_reset")
+SEED_COUNT = 4
+
 
 class Result:
     def __init__(self, name, passed, detail, seconds=0.0, coverage=False):
@@ -218,10 +222,10 @@ def judge(name, code, seconds, log, timeout):
     return Result(name, True, "", seconds)
 
 
-def simulate(binary, name, arguments, log, args):
+def simulate(binary, name, arguments, log, args, seed=None):
     command = [binary] + arguments + [
         "+verilator+rand+reset+2",
-        "+verilator+seed+%d" % args.seed,
+        "+verilator+seed+%d" % (args.seed if seed is None else seed),
     ]
     if args.coverage:
         command.append("+verilator+coverage+file+%s" % coverage_file(name))
@@ -252,15 +256,23 @@ def vector_test(case, binaries, vectors, args):
                     os.path.join(folder, "sim.log"), args)
 
 
-def directed_test(test, m, binaries, args):
-    name = "%s_m%d" % (test, m)
+def directed_name(test, m, seed):
+    return "%s_m%d" % (test, m) + ("" if seed is None else "_s%d" % seed)
+
+
+def directed_seeds(test, args):
+    return range(args.seed, args.seed + SEED_COUNT) if test in SEEDED else (None,)
+
+
+def directed_test(test, m, seed, binaries, args):
+    name = directed_name(test, m, seed)
     binary, why = binaries[m]
     if binary is None:
         return Result(name, False, "m%d build failed: %s" % (m, why))
     folder = os.path.join(BUILD, "directed")
     os.makedirs(folder, exist_ok=True)
     return simulate(binary, name, ["+test=%s" % test, "+name=%s" % name],
-                    os.path.join(folder, name + ".log"), args)
+                    os.path.join(folder, name + ".log"), args, seed)
 
 
 # VECTORS
@@ -553,22 +565,24 @@ def main():
     cases = sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json")))
     cases = [case for case in cases if selected(case_name(case), args.filter)
              and (not args.m or case_build(case) in builds)]
-    directed = [(test, m) for test in DIRECTED for m in builds
-                if selected("%s_m%d" % (test, m), args.filter)]
+    directed = [(test, m, seed) for test in DIRECTED for m in builds
+                for seed in directed_seeds(test, args)
+                if selected(directed_name(test, m, seed), args.filter)]
     units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
     units = [script for script in units
              if selected(os.path.basename(os.path.dirname(script)), args.filter)]
     model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
         os.path.join(ROOT, "dv", "model", "*_test.py"))
     run_model = bool(model_files) and selected("model_pytest", args.filter)
-    needed = set(m for _, m in directed) | set(case_build(case) for case in cases)
+    needed = set(m for _, m, _ in directed) | set(case_build(case) for case in cases)
     needed &= set(builds)
 
     # ORDER
     # A test named whole on the command line is the one most likely to fail, so
     # it starts first. The long unit runs start early to keep every core busy.
     tests = [("case", case_name(case), case) for case in cases]
-    tests += [("directed", "%s_m%d" % (test, m), (test, m)) for test, m in directed]
+    tests += [("directed", directed_name(test, m, seed), (test, m, seed))
+              for test, m, seed in directed]
     order = sorted(range(len(tests)), key=lambda index: tests[index][1] not in args.filter)
 
     # RUN
@@ -632,7 +646,7 @@ def main():
                 if kind == "case":
                     future = pool.submit(vector_test, item, binaries, vectors, args)
                 else:
-                    future = pool.submit(directed_test, item[0], item[1], binaries, args)
+                    future = pool.submit(directed_test, item[0], item[1], item[2], binaries, args)
                 jobs[future] = (kind, name)
 
     # RESULT TABLE

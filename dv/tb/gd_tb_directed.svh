@@ -1,6 +1,6 @@
   // HAND-ASSEMBLED STREAMS
-  // Directed streams use no masks. Their expected words are zero unless a test
-  // supplies the flush words, so each compared unload word is its own syndrome.
+  // Expected words are zero unless a test supplies them, so without them each
+  // compared unload word is its own syndrome.
   int build_active;
   int build_length;
   int build_width;
@@ -44,7 +44,7 @@
   endfunction
 
   // Fault-free unload words of a pattern, from the capture function of the chain model.
-  function automatic void predict_flush(input word_t slices[$]);
+  function automatic void predict_flush(input word_t slices[$], input word_t unmasked);
     for (int k = 0; k < build_length; k++) begin
       word_t bits;
       word_t response;
@@ -54,7 +54,7 @@
         response[j] = bits[j] ^ bits[(j+1)%build_active] ^ bits[(j+3)%build_active] ^
             (((5 * j + 3 * k) % 7) == 0);
       end
-      flush_words.push_back(compact(response));
+      flush_words.push_back(compact(response & unmasked));
     end
   endfunction
 
@@ -639,6 +639,8 @@
     expect_reg("LOG_STATUS after stream C", REG_LOG_STATUS, 32'h17F,
                32'(expected_records.size()));
     drain_records("streams A and C");
+
+    traffic_codec_reset(1, overflow);
   endtask
 
   // APB RESET ALONE IN MID-TRAFFIC
@@ -710,6 +712,672 @@
     expect_reg("ERR after stream B", REG_ERR, 32'h7F, ERR_ORDER);
     expect_reg("STATUS pattern count after stream B", REG_STATUS, 32'hFFFF_F000, 32'd3 << 12);
     drain_records("stream B");
+
+    traffic_apb_reset(3);
+  endtask
+
+  // RESET UNDER TRAFFIC
+  // The run seed picks the reset point, so seeds 1 to 4 reach every point.
+  typedef enum int {
+    POINT_SHIFT,
+    POINT_CAPTURE,
+    POINT_UNLOAD,
+    POINT_LOG_READ
+  } reset_point_e;
+
+  localparam int SLICE_ENTRIES = 6;
+  localparam int MASK_ENTRY_A = 6;
+  localparam int MASK_ENTRY_B = 7;
+  localparam int BURST = 6;  // failing unload cycles in a row, more than the decoder drains
+
+  int run_seed;
+  reset_point_e reset_point;
+  word_t x_chains;
+  word_t traffic_unmasked[$];  // one per pattern
+  logic [OUTW-1:0] fault_free[$];  // L per pattern
+  int burst_pattern;
+  int burst_cycle;
+  int failing_cycles;  // unload cycles given an unmasked failure
+  int record_words[$];  // word that produced each expected record
+  logic [63:0] records_read[$];
+  int flip_capture;
+  longint request_clocks[$];  // clock_count of every rising occ_capture_req
+  bit counting_requests;
+  longint pin_fall_clock;  // clock_count in the cycle in which the pin fell
+  longint pin_rise_clock;
+  bit pin_released;
+
+  function automatic void pick_reset_point();
+    if (!$value$plusargs("verilator+seed+%d", run_seed)) run_seed = 1;
+    reset_point = reset_point_e'(run_seed % 4);
+  endfunction
+
+  function automatic string point_name();
+    case (reset_point)
+      POINT_SHIFT: return "shift";
+      POINT_CAPTURE: return "capture";
+      POINT_UNLOAD: return "unload";
+      default: return "log read";
+    endcase
+  endfunction
+
+  function automatic word_t one_chain(input int chain);
+    word_t bits;
+    bits = '0;
+    bits[chain] = 1'b1;
+    return bits;
+  endfunction
+
+  function automatic int pick_chain(input word_t allowed);
+    int chain;
+    do chain = $urandom_range(build_active - 1, 0); while (!allowed[chain]);
+    return chain;
+  endfunction
+
+  function automatic void cw_mask(input int kind, input int value);
+    push_field(32'b1111_010, 7);
+    push_field(32'(kind), 2);
+    if (kind == 1) push_field(32'(value), 8);
+    else if (kind == 2) push_field(32'(value), M);
+  endfunction
+
+  // Mask kind 1 selects a dictionary entry, kind 2 observes one chain.
+  function automatic void traffic_pattern(input int kind, input int value);
+    word_t loaded[$];
+    word_t unmasked;
+    cw_pattern_start();
+    cw_mask(kind, value);
+    for (int k = 0; k < build_length; k++) begin
+      int entry;
+      entry = $urandom_range(SLICE_ENTRIES - 1, 0);
+      cw_hit(entry);
+      loaded.push_back(dictionary[entry]);
+    end
+    cw_capture();
+    unmasked = (kind == 1) ? ~dictionary[value] : one_chain(value);
+    unmasked &= active_mask(build_active);
+    traffic_unmasked.push_back(unmasked);
+    predict_flush(loaded, unmasked);
+    foreach (flush_words[k]) fault_free.push_back(flush_words[k]);
+  endfunction
+
+  // The first stream writes the dictionary. The stream after a codec reset
+  // hits the entries kept through it.
+  function automatic void traffic_stream(input bit first, input int observed);
+    traffic_unmasked.delete();
+    fault_free.delete();
+    flush_words.delete();
+    expected_shifts.delete();
+    if (first) begin
+      word_t mask_a;
+      word_t mask_b;
+      cw_reserved();
+      fill_dictionary(SLICE_ENTRIES);
+      mask_a = x_chains;
+      mask_b = x_chains;
+      for (int j = 0; j < build_active; j++) begin
+        if ($urandom_range(3, 0) == 0) mask_a[j] = 1'b1;
+        if ($urandom_range(7, 0) == 0) mask_b[j] = 1'b1;
+      end
+      if ($countones(active_mask(build_active) & ~mask_a) < 4) mask_a = x_chains;
+      if ($countones(active_mask(build_active) & ~mask_b) < 4) mask_b = x_chains;
+      cw_dict_write(MASK_ENTRY_A, mask_a);
+      cw_dict_write(MASK_ENTRY_B, mask_b);
+      traffic_pattern(1, MASK_ENTRY_A);
+      traffic_pattern(2, observed);
+      traffic_pattern(1, MASK_ENTRY_B);
+    end else begin
+      traffic_pattern(2, observed);
+      traffic_pattern(1, MASK_ENTRY_A);
+    end
+    cw_end(1'b1);
+  endfunction
+
+  function automatic void add_flip(input int capture_index, input int cycle, input int chain);
+    u_chains.flips[u_chains.flip_count] = {4'd4, 18'd0, 20'(capture_index), 13'(cycle), 9'(chain)};
+    u_chains.flip_count++;
+  endfunction
+
+  // The X sources stay on in every unload cycle, failing ones included.
+  function automatic void traffic_flips(input int first_capture);
+    failing_cycles = 0;
+    for (int p = 0; p < traffic_unmasked.size(); p++) begin
+      word_t unmasked;
+      word_t masked;
+      int cycles[$];
+      int capture_index;
+      int chain;
+      int other;
+      capture_index = first_capture + p;
+      unmasked = traffic_unmasked[p];
+      masked = active_mask(build_active) & ~unmasked;
+      for (int k = 0; k < build_length; k++) cycles.push_back(k);
+      cycles.shuffle();
+      if (p == burst_pattern) begin
+        // burst of one and two failing chains
+        for (int k = burst_cycle; k < burst_cycle + BURST; k++) begin
+          chain = pick_chain(unmasked);
+          add_flip(capture_index, k, chain);
+          if (k % 2 == 1) add_flip(capture_index, k, pick_chain(unmasked & ~one_chain(chain)));
+          add_flip(capture_index, k, pick_chain(masked));
+        end
+        failing_cycles += BURST;
+      end else if ($countones(unmasked) == 1) begin
+        // observed chain and a masked one
+        chain = pick_chain(unmasked);
+        add_flip(capture_index, cycles[0], chain);
+        add_flip(capture_index, cycles[1], chain);
+        add_flip(capture_index, cycles[2], pick_chain(masked));
+        failing_cycles += 2;
+      end else begin
+        // two, three, masked only and one
+        chain = pick_chain(unmasked);
+        other = pick_chain(unmasked & ~one_chain(chain));
+        add_flip(capture_index, cycles[0], chain);
+        add_flip(capture_index, cycles[0], other);
+        add_flip(capture_index, cycles[1], chain);
+        add_flip(capture_index, cycles[1], other);
+        add_flip(capture_index, cycles[1],
+                 pick_chain(unmasked & ~one_chain(chain) & ~one_chain(other)));
+        add_flip(capture_index, cycles[2], pick_chain(masked));
+        add_flip(capture_index, cycles[3], pick_chain(unmasked));
+        failing_cycles += 3;
+      end
+    end
+  endfunction
+
+  // Words and records of every pattern captured so far, against the fault-free words.
+  function automatic void predict_traffic(input int first_capture, input int first_number);
+    expected_words.delete();
+    expected_records.delete();
+    record_words.delete();
+    for (int p = 0; p < traffic_unmasked.size(); p++) begin
+      for (int k = 0; k < build_length; k++) begin
+        longint key;
+        logic [OUTW-1:0] word;
+        logic [OUTW-1:0] difference;
+        key = longint'(first_capture + p) * MAX_LEN + k;
+        if (!u_chains.responses.exists(key)) return;
+        word = compact(u_chains.responses[key] & traffic_unmasked[p]);
+        difference = word ^ fault_free[p*build_length+k];
+        if (difference != 0) begin
+          expected_records.push_back(fail_record(difference, build_active, first_number + p, k));
+          record_words.push_back(expected_words.size());
+        end
+        expected_words.push_back(word);
+      end
+    end
+  endfunction
+
+  // What left the codec before the reset must start the predicted lists.
+  function automatic void check_prefix(input string where);
+    if (shift_log.size() > expected_shifts.size()) begin
+      mismatch($sformatf("%s: %0d shifts seen, only %0d in the stream", where, shift_log.size(),
+                         expected_shifts.size()));
+    end
+    for (int i = 0; i < shift_log.size() && i < expected_shifts.size(); i++) begin
+      if ((shift_log[i] & active_mask(NCH)) !== expected_shifts[i]) begin
+        mismatch($sformatf("%s: scan_in of shift %0d expected 0x%0h seen 0x%0h", where, i,
+                           expected_shifts[i], shift_log[i]));
+      end
+    end
+    if (u_tester.words.size() > expected_words.size()) begin
+      mismatch($sformatf("%s: %0d words seen, only %0d predicted", where, u_tester.words.size(),
+                         expected_words.size()));
+    end
+    for (int i = 0; i < u_tester.words.size() && i < expected_words.size(); i++) begin
+      if (u_tester.words[i] !== expected_words[i]) begin
+        mismatch($sformatf("%s: tst_out word %0d expected 0x%0h seen 0x%0h", where, i,
+                           expected_words[i], u_tester.words[i]));
+      end
+    end
+  endfunction
+
+  task automatic collect_records();
+    logic [31:0] head0;
+    logic [31:0] head1;
+    records_read.delete();
+    forever begin
+      reg_read(REG_LOG_HEAD0, head0);
+      if (!head0[31] || records_read.size() > 64) break;
+      reg_read(REG_LOG_HEAD1, head1);
+      records_read.push_back({head0 & HEAD0_MASK, head1 & HEAD1_MASK});
+    end
+  endtask
+
+  // Modes, X sources and the observed chain, kept for the stream after a reset.
+  task automatic traffic_setup(input int window, output int observed);
+    int active;
+    int length;
+    int cadence;
+    active = (M == 4) ? NCH : NCH - $urandom_range(31, 0);
+    length = $urandom_range(20, 12);
+    cadence = $urandom_range(2, 1);
+    reg_write(REG_MODE0, mode0_value(active, length));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, cadence, 1'b1));
+    reg_write(REG_MODE2, 32'(window));
+    stream_mode(active, length, 8, 1'b1);
+    x_chains = '0;
+    for (int i = 0; i < ((M == 4) ? 2 : 4); i++) begin
+      x_chains[pick_chain(active_mask(active) & ~x_chains)] = 1'b1;
+    end
+    observed = pick_chain(active_mask(active) & ~x_chains);
+    u_chains.clear_faults();
+    u_chains.x_source = x_chains;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    shift_log.delete();
+    u_tester.words.delete();
+    burst_pattern = 0;
+    burst_cycle = $urandom_range(length - BURST, 0);
+    $display("INFO %s: seed %0d, reset point %s, N %0d, L %0d, cadence %0d, burst at cycle %0d",
+             test_name, run_seed, point_name(), active, length, cadence, burst_cycle);
+  endtask
+
+  // Returns on the edge where the reset pin is to fall.
+  task automatic wait_reset_point(input int first_capture, input int delay);
+    int target;
+    case (reset_point)
+      POINT_SHIFT: begin
+        target = $urandom_range(build_length - 2, 1);
+        while (shift_log.size() < target) @(posedge clk);
+      end
+      POINT_CAPTURE: begin
+        while (u_chains.pattern < first_capture + 1) @(posedge clk);
+        while (occ_capture_req !== 1'b0) @(posedge clk);
+        while (occ_capture_req !== 1'b1) @(posedge clk);
+        repeat (delay) @(posedge clk);
+      end
+      POINT_UNLOAD: begin
+        while (u_tester.words.size() < burst_cycle + BURST) @(posedge clk);
+        repeat ($urandom_range(2, 0)) @(posedge clk);
+      end
+      default: begin
+        logic [31:0] count;
+        int polls;
+        target = 2 * build_length + $urandom_range(build_length - 2, 1);
+        while (shift_log.size() < target) @(posedge clk);
+        polls = 0;
+        do begin
+          reg_read(REG_LOG_STATUS, count);
+          polls++;
+        end while (count[6:0] == 0 && polls < 200);
+      end
+    endcase
+  endtask
+
+  task automatic count_requests();
+    bit previous;
+    previous = occ_capture_req === 1'b1;
+    while (counting_requests) begin
+      @(negedge clk);
+      if (occ_capture_req === 1'b1 && !previous) request_clocks.push_back(clock_count);
+      previous = occ_capture_req === 1'b1;
+    end
+  endtask
+
+  // A capture that begins in the last cycle before the reset can raise its
+  // request in the first cycle of it, so that cycle still counts.
+  function automatic int requests_before_reset();
+    int count;
+    count = 0;
+    foreach (request_clocks[i]) if (request_clocks[i] <= pin_fall_clock + 3) count++;
+    return count;
+  endfunction
+
+  // From the third cycle after the pin falls to the third after it rises.
+  task automatic watch_reset(input bit codec);
+    forever begin
+      @(negedge clk);
+      if (pin_released && clock_count - pin_rise_clock >= 3) break;
+      if (pready !== 1'b1) mismatch($sformatf("pready is %b", pready));
+      if (codec && clock_count - pin_fall_clock >= 3 &&
+          (tst_ready !== 1'b0 || chain_shift_en !== 1'b0 || tst_out_valid !== 1'b0)) begin
+        mismatch($sformatf("codec reset cycle %0d: tst_ready %b chain_shift_en %b tst_out_valid %b",
+                           clock_count - pin_fall_clock, tst_ready, chain_shift_en, tst_out_valid));
+      end
+    end
+  endtask
+
+  // Codec reset alone. Records logged before it stay in the log, and a clean
+  // stream that opens as it ends gives the predicted shifts, words and records.
+  task automatic traffic_codec_reset(input int pattern_base, input logic [31:0] overflow);
+    int observed;
+    int first_capture;
+    int captures;
+    int popped;
+    int kept;
+    int lost;
+    int duration;
+    int first_ready;
+    bit handshake_seen;
+    bit request_at_read;
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [63:0] logged[$];
+    bit error;
+
+    pick_reset_point();
+    traffic_setup(200, observed);
+    u_occ.latency = (reset_point == POINT_CAPTURE) ? $urandom_range(40, 1) : 0;
+    first_capture = u_chains.pattern;
+    captures = u_occ.captures;
+    traffic_stream(1'b1, observed);
+    traffic_flips(first_capture);
+    request_clocks.delete();
+    counting_requests = 1'b1;
+    fork
+      count_requests();
+    join_none
+    send_stream(16, 1'b1);
+    wait_reset_point(first_capture, $urandom_range(u_occ.latency, 0));
+
+    // log read split by the reset
+    popped = 0;
+    if (reset_point == POINT_LOG_READ) begin
+      logic [31:0] head0;
+      predict_traffic(first_capture, pattern_base);
+      reg_read(REG_LOG_HEAD0, head0);
+      if (!head0[31] || expected_records.size() == 0) begin
+        mismatch("codec reset: no record to read at the log read point");
+      end else if ((head0 & HEAD0_MASK) !== expected_records[0][63:32]) begin
+        mismatch($sformatf("codec reset: LOG_HEAD0 expected 0x%08h seen 0x%08h",
+                           expected_records[0][63:32], head0 & HEAD0_MASK));
+      end
+    end
+
+    // pin falls
+    rst_n <= 1'b0;
+    pin_fall_clock = clock_count + 1;
+    pin_released = 1'b0;
+    u_tester.abandon(1'b1);
+    fork
+      watch_reset(1'b1);
+    join_none
+    if (reset_point == POINT_LOG_READ) begin
+      repeat ($urandom_range(3, 0)) @(posedge clk);
+      u_apb.read(REG_LOG_HEAD1, data, error);
+      if (error || (data & HEAD1_MASK) !== expected_records[0][31:0]) begin
+        mismatch($sformatf("codec reset: LOG_HEAD1 expected 0x%08h seen 0x%08h PSLVERR %b",
+                           expected_records[0][31:0], data & HEAD1_MASK, error));
+      end
+      popped = 1;
+    end
+    while (clock_count + 1 - pin_fall_clock < 3) @(posedge clk);
+
+    // stream so far
+    predict_traffic(first_capture, pattern_base);
+    check_prefix("before the codec reset");
+    lost = 0;
+    foreach (record_words[i]) if (record_words[i] < u_tester.words.size()) lost++;
+
+    // register domain while the codec is in reset
+    reg_read(REG_LOG_STATUS, data);
+    kept = int'(data[6:0]);
+    lost -= popped + kept;
+    if (popped + kept > expected_records.size()) begin
+      mismatch($sformatf("codec reset: %0d records in the log, %0d predicted", popped + kept,
+                         expected_records.size()));
+      kept = expected_records.size() - popped;
+    end
+    for (int i = popped; i < popped + kept; i++) logged.push_back(expected_records[i]);
+    if (reset_point == POINT_UNLOAD && lost < 1) begin
+      mismatch("codec reset: no failing word was left in the syndrome queue or the decoder");
+    end
+    expect_error("STATUS read in codec reset", 1'b0, REG_STATUS, 0, 1'b1);
+    expect_error("CTRL write of every action in codec reset", 1'b1, REG_CTRL, 32'h7, 1'b1);
+    expect_reg("LOG_STATUS after the refused CTRL write", REG_LOG_STATUS, 32'h17F, 32'(kept));
+    expect_reg("OVERFLOW after the refused CTRL write", REG_OVERFLOW, 32'hFFFF_FFFF, overflow);
+    expect_reg("ERR in codec reset", REG_ERR, 32'h7F, ERR_ORDER);
+    $display("INFO %s: %0d records kept, %0d failing words not logged, %0d captures raised",
+             test_name, popped + kept, lost, requests_before_reset());
+
+    // stream U waits with tst_en high
+    while (u_tester.sending) @(posedge clk);
+    stream_mode(build_active, build_length, 8, 1'b1);
+    burst_pattern = 1;
+    burst_cycle = $urandom_range(build_length - BURST, 0);
+    traffic_stream(1'b0, pick_chain(active_mask(build_active) & ~x_chains));
+    duration = 16 + $urandom_range(7, 0);
+    while (clock_count + 1 - pin_fall_clock < duration) @(posedge clk);
+    expect_reg("LOG_STATUS at the end of the codec reset", REG_LOG_STATUS, 32'h17F, 32'(kept));
+
+    // pin rises
+    shift_log.delete();
+    u_tester.words.delete();
+    rst_n <= 1'b1;
+    pin_rise_clock = clock_count + 1;
+    pin_released = 1'b1;
+    counting_requests = 1'b0;
+    handshake_seen = occ_capture_req === 1'b1 || occ_capture_ack === 1'b1;
+    send_stream(16, 1'b0);
+    flip_capture = -1;
+    fork
+      begin
+        while (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0) @(posedge clk);
+        flip_capture = u_chains.pattern;
+        u_chains.flip_count = 0;
+        traffic_flips(flip_capture);
+      end
+    join_none
+    first_ready = -1;
+    request_at_read = 1'b0;
+    fork
+      for (int c = 0; c < 12; c++) begin
+        @(negedge clk);
+        if (tst_ready === 1'b1 && first_ready < 0) first_ready = c;
+        if (c <= 3 && (occ_capture_req === 1'b1 || occ_capture_ack === 1'b1)) handshake_seen = 1'b1;
+        if (c == 3) request_at_read = occ_capture_req === 1'b1;
+      end
+      begin
+        repeat (2) @(posedge clk);
+        u_apb.read(REG_STATUS, status, error);
+      end
+    join
+
+    // first cycle after the reset
+    check_value("first cycle of tst_ready after the codec reset", 4, 64'(first_ready));
+    if (error) mismatch("STATUS read in the first cycle after the codec reset: PSLVERR");
+    check_value("STATUS in the first cycle after the codec reset, open and busy bits", 0,
+                64'(status & 32'h47));
+    check_value("STATUS pattern count in the first cycle after the codec reset", 0,
+                64'(status[31:12]));
+    if (status[5:4] == 2'd3 && !handshake_seen) begin
+      mismatch("STATUS sequencer state 3 with no handshake left from the reset");
+    end else if (status[5:4] != 2'd3 && status[5:4] != 2'd0) begin
+      mismatch($sformatf("STATUS sequencer state %0d before the stream opened", status[5:4]));
+    end else if (status[5:4] == 2'd0 && request_at_read) begin
+      mismatch("STATUS sequencer state 0 while the handshake left from the reset runs");
+    end
+
+    // stream U against its prediction
+    wait_quiet("stream after the codec reset");
+    if (flip_capture < 0) mismatch("handshake left from the codec reset never completed");
+    predict_traffic(flip_capture, 0);
+    check_value("failing cycles of the stream after the codec reset", failing_cycles,
+                64'(expected_records.size()));
+    check_shifts("stream after the codec reset");
+    check_words("stream after the codec reset");
+    for (int i = logged.size() - 1; i >= 0; i--) expected_records.push_front(logged[i]);
+    drain_records("records across the codec reset");
+    expect_reg("ERR after the codec reset under traffic", REG_ERR, 32'h7F, ERR_ORDER);
+    expect_reg("OVERFLOW after the codec reset under traffic", REG_OVERFLOW, 32'hFFFF_FFFF,
+               overflow);
+    expect_reg("STATUS pattern count after the stream", REG_STATUS, 32'hFFFF_F000, 32'd2 << 12);
+    check_value("captures across the codec reset", 64'(requests_before_reset() + 2),
+                64'(u_occ.captures - captures));
+  endtask
+
+  // The capture timeout of the second pattern falls inside the register reset.
+  task automatic slow_second_capture(input int first_capture, input int window);
+    while (u_chains.pattern < first_capture + 1 || occ_capture_req !== 1'b0 ||
+           occ_capture_ack !== 1'b0) begin
+      @(posedge clk);
+    end
+    u_occ.latency = window;
+    while (occ_capture_req !== 1'b1) @(posedge clk);
+    @(posedge clk);
+    u_occ.latency = 0;
+  endtask
+
+  // Register reset alone. The stream runs on with its captured mode, and the
+  // records read afterwards are the predicted list less those logged before.
+  task automatic traffic_apb_reset(input int pattern_base);
+    int observed;
+    int first_capture;
+    int captures;
+    int window;
+    int logged_before;
+    int words_at_reset;
+    int latest;
+    int start;
+    int duration;
+    int index;
+    longint request_clock;
+    longint timeout_clock;
+    bit request_late;
+    logic [31:0] data;
+    logic [31:0] head0;
+    bit error;
+    logic [11:0] first_address[7] = '{REG_MODE0, REG_MODE1, REG_MODE2, REG_IRQ_EN, REG_ERR,
+                                      REG_LOG_STATUS, REG_OVERFLOW};
+    logic [31:0] first_mask[7] = '{32'h1FFF_01FF, 32'h0107_FF7F, 32'h3FF, 32'h37F, 32'h7F,
+                                   32'h17F, 32'hFFFF_FFFF};
+    logic [31:0] first_value[7];
+
+    pick_reset_point();
+    window = (reset_point == POINT_CAPTURE) ? 16 : 200;
+    traffic_setup(window, observed);
+    u_occ.latency = 0;
+    first_capture = u_chains.pattern;
+    captures = u_occ.captures;
+    traffic_stream(1'b1, observed);
+    traffic_flips(first_capture);
+    if (reset_point == POINT_CAPTURE) begin
+      fork
+        slow_second_capture(first_capture, window);
+      join_none
+    end
+    send_stream(16, 1'b0);
+    wait_reset_point(first_capture, 0);
+    request_clock = clock_count;
+
+    // last reads before the pin falls
+    reg_read(REG_LOG_STATUS, data);
+    logged_before = int'(data[6:0]);
+    if (reset_point == POINT_LOG_READ) begin
+      predict_traffic(first_capture, pattern_base);
+      reg_read(REG_LOG_HEAD0, head0);
+      if (!head0[31] || expected_records.size() == 0) begin
+        mismatch("APB reset: no record to read at the log read point");
+      end else if ((head0 & HEAD0_MASK) !== expected_records[0][63:32]) begin
+        mismatch($sformatf("APB reset: LOG_HEAD0 expected 0x%08h seen 0x%08h",
+                           expected_records[0][63:32], head0 & HEAD0_MASK));
+      end
+    end
+
+    // pin falls
+    presetn <= 1'b0;
+    pin_fall_clock = clock_count + 1;
+    pin_released = 1'b0;
+    fork
+      watch_reset(1'b0);
+    join_none
+    timeout_clock = request_clock + window;
+    request_late = 1'b0;
+    if (reset_point == POINT_CAPTURE) begin
+      fork
+        begin
+          while (clock_count < timeout_clock) @(negedge clk);
+          request_late = occ_capture_req === 1'b1;
+        end
+      join_none
+    end
+    repeat (3) @(posedge clk);
+    words_at_reset = u_tester.words.size();
+
+    // transfers in reset
+    expect_error("MODE0 write in APB reset", 1'b1, REG_MODE0, mode0_value(N_MIN, 3), 1'b1);
+    expect_error("ID read in APB reset", 1'b0, REG_ID, 0, 1'b1);
+    expect_error("LOG_STATUS read in APB reset", 1'b0, REG_LOG_STATUS, 0, 1'b1);
+    expect_error("CTRL write in APB reset", 1'b1, REG_CTRL, 32'h7, 1'b1);
+    duration = ((reset_point == POINT_CAPTURE) ? 18 : 12) + $urandom_range(5, 0);
+    while (clock_count + 1 - pin_fall_clock < duration) @(posedge clk);
+
+    // pin rises, first access in the first cycle after the reset
+    presetn <= 1'b1;
+    pin_rise_clock = clock_count + 1;
+    pin_released = 1'b1;
+    repeat (2) @(posedge clk);
+    foreach (first_value[i]) first_value[i] = 32'h0;
+    first_value[0] = mode0_value(NCH, 1);
+    first_value[1] = mode1_value(16, 8, 256, 1, 1'b0);
+    first_value[2] = 32'd64;
+    if (reset_point == POINT_LOG_READ) begin
+      u_apb.read(REG_LOG_HEAD1, data, error);
+      if (error || data !== 32'h0) begin
+        mismatch($sformatf("LOG_HEAD1 in the first cycle after the APB reset: 0x%08h PSLVERR %b",
+                           data, error));
+      end
+    end else begin
+      index = run_seed % 7;
+      u_apb.read(first_address[index], data, error);
+      if (error || (data & first_mask[index]) !== first_value[index]) begin
+        mismatch($sformatf("0x%03h in the first cycle after the APB reset: expected 0x%08h seen 0x%08h PSLVERR %b",
+                           first_address[index], first_value[index], data & first_mask[index],
+                           error));
+      end
+    end
+    for (int i = 0; i < 7; i++) begin
+      if (first_address[i] != REG_LOG_STATUS) begin
+        expect_reg($sformatf("0x%03h after the APB reset", first_address[i]), first_address[i],
+                   first_mask[i], first_value[i]);
+      end
+    end
+    @(negedge clk);
+    if (irq !== 1'b0) mismatch($sformatf("irq after the APB reset is %b", irq));
+    @(posedge clk);
+
+    // the stream ran on
+    wait_quiet("stream across the APB reset");
+    predict_traffic(first_capture, pattern_base);
+    check_value("failing cycles of the stream across the APB reset", failing_cycles,
+                64'(expected_records.size()));
+    check_shifts("stream across the APB reset");
+    check_words("stream across the APB reset");
+    collect_records();
+    latest = 0;
+    foreach (record_words[i]) if (record_words[i] < words_at_reset) latest++;
+    start = expected_records.size() - records_read.size();
+    $display("INFO %s: %0d records logged before the reset, %0d read after it", test_name,
+             start, records_read.size());
+    if (start < logged_before || start > latest) begin
+      mismatch($sformatf("APB reset: %0d of %0d records read, expected the last %0d to %0d",
+                         records_read.size(), expected_records.size(),
+                         expected_records.size() - latest,
+                         expected_records.size() - logged_before));
+    end else begin
+      foreach (records_read[i]) begin
+        if (records_read[i] !== expected_records[start+i]) begin
+          mismatch($sformatf("APB reset: record %0d expected {0x%08h, 0x%08h} seen {0x%08h, 0x%08h}",
+                             start + i, expected_records[start+i][63:32],
+                             expected_records[start+i][31:0], records_read[i][63:32],
+                             records_read[i][31:0]));
+        end
+      end
+    end
+    if (reset_point == POINT_CAPTURE) begin
+      if (!request_late) mismatch("second capture completed inside its window");
+      if (timeout_clock < pin_fall_clock + 3 || timeout_clock > pin_rise_clock + 2) begin
+        mismatch("capture timeout outside the register reset");
+      end
+    end
+    expect_reg("ERR after the APB reset under traffic", REG_ERR, 32'h7F, 32'h0);
+    expect_reg("OVERFLOW after the APB reset under traffic", REG_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+    expect_reg("STATUS pattern count after the stream", REG_STATUS, 32'hFFFF_F000,
+               32'(pattern_base + 3) << 12);
+    check_value("captures across the APB reset", 3, 64'(u_occ.captures - captures));
   endtask
 
   // CAPTURE HANDSHAKE INTERRUPTED
@@ -821,7 +1489,7 @@
       slices.push_back(dictionary[k%4]);
     end
     cw_capture();
-    predict_flush(slices);
+    predict_flush(slices, active_mask(build_active));
     cw_end(1'b1);
     u_chains.flips[0] = {4'd4, 18'd0, 20'(u_chains.pattern), 13'd3, 9'd7};
     u_chains.flips[1] = {4'd4, 18'd0, 20'(u_chains.pattern), 13'd3, 9'd8};

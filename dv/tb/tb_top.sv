@@ -42,11 +42,13 @@ module tb_top #(
   logic clk;
   logic rst_n;
   logic presetn;
+  bit   chains_checked;  // off until the first reset, like the checkers
 
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
     presetn = 1'b0;
+    chains_checked = 1'b0;
   end
 
   always #1.39 clk = ~clk;
@@ -122,7 +124,7 @@ module tb_top #(
       .chain_shift_en(chain_shift_en),
       .scan_in       (scan_in),
       .capture_pulse (capture_pulse),
-      .handshake_busy(occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0),
+      .handshake_busy(chains_checked && (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0)),
       .scan_out      (scan_out)
   );
 
@@ -211,6 +213,7 @@ module tb_top #(
     presetn <= 1'b0;
     repeat (6) @(posedge clk);
     $asserton;
+    chains_checked = 1'b1;
     repeat (2) @(posedge clk);
     rst_n   <= 1'b1;
     presetn <= 1'b1;
