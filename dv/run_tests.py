@@ -208,7 +208,7 @@ def file_list_entries():
 def judge(name, code, seconds, log, timeout):
     lines = read_lines(log)
     fails = [line for line in lines if line.startswith("FAIL")]
-    errors = [line for line in lines if line.startswith("%Error")]
+    errors = [line for line in lines if line.startswith(("%Error", "ERROR"))]
     passed_line = any(line.strip() == "PASS %s" % name for line in lines)
     if code is None:
         return Result(name, False, "time-out after %d s" % timeout, seconds)
