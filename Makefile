@@ -9,7 +9,7 @@ DESIGN_FILES := -f rtl/gd_codec.f dv/models/fakeram7_256x256.v
 CHECKER_FILES := -f dv/sva/gd_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: lint elab test formal coverage mutants synth crosscheck gls
+.PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls
 
 # LINT
 lint:
@@ -80,6 +80,26 @@ synth:
 	TMPDIR=/tmp $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) synth
 	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_units
+
+# LAYOUT
+# The full build does not route in 24 GiB, so the codec is laid out whole at M = 4 and the units
+# whose paths widen with the chain count are laid out alone at M = 9. At most two runs share the host.
+PNR_RUNS := gd_codec:4 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 gd_index_dec:9 \
+  gd_bch_compactor:9
+PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+pnr:
+	mkdir -p build/pnr
+	status=0; \
+	printf '%s\n' $(PNR_RUNS) | xargs -P 2 -n 1 bash -c 'set -eu; \
+	  run=$${0%:*}_m$${0#*:}; log=build/pnr/$$run.log; \
+	  flow="$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$$run GD_TOP=$${0%:*} GD_M=$${0#*:}"; \
+	  echo "layout $$run, log in $$log"; \
+	  $$flow > $$log 2>&1; \
+	  $$flow run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing >> $$log 2>&1' \
+	  || status=$$?; \
+	$(PYTHON) syn/pnr_report.py $(addprefix build/pnr/,$(subst :,_m,$(PNR_RUNS))); \
+	exit $$status
 
 # GALOIS CROSS-CHECK
 # Not in CI. The unit run is repeated with the record dump, and its status is kept so that the
