@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan and the requirements
-added cases R-1 to R-6. Every fix below is in the specification
+added cases R-1 to R-6. Cases R-7 and R-8 were worked through when the
+read-hold flops were removed and the active-chain decode was shared; no
+separate review of those two changes was held. Every fix below is in the specification
 (``doc/interface.rst``), and each row names the test or run that covers it.
 Test names refer to case files in ``dv/tests/cases/`` and directed tests in
 ``dv/tb/``.
@@ -145,3 +147,24 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
      - ``LOG_HEAD1`` pops only after a ``LOG_HEAD0`` read that returned valid
        since the last pop.
      - directed ``log_pop``
+   * - R-7
+     - The read-hold flops of the SRAM wrapper are removed. A later change
+       that uses the SRAM word on a clock after a write or an idle clock would
+       read undefined data and still pass the tests, because the simulation
+       model returned a stable value.
+     - medium
+     - The dictionary store checker asserts that the word is used only on the
+       clock after a read, and the SRAM model returns random bits after a
+       write or an idle clock.
+     - ``a_ram_word_after_read`` in every test, seen to fire on a copy with a
+       deliberately wrong read enable
+   * - R-8
+     - The active-chain vector is registered once at stream open. If the next
+       stream opened while the last unload of the previous one was still in
+       the X-mask, that unload would be masked with the new chain count.
+     - none
+     - No change needed. A stream opens only when the codec is idle, which is
+       at least five clocks after the last unload shift is decided, and the
+       X-mask last uses the vector one clock after that decision.
+     - ``stream_boundary_n``, ``stream_boundary_x`` and their ``m4_`` cases,
+       ``a_active_at_open`` in the front end checker
