@@ -14,6 +14,16 @@ their corners too slowly: the diagnosis decoder (every single and double
 failure among 511 chains, against galois) and the stream front end with the
 index decoder (bit exactness across channel changes).
 
+A second reader of the stream (``dv/model/stream_check.py``) is written from
+the stream format and schedule of the specification and shares no code with
+the model. It replays every case's tester stimulus and modes, decodes the
+stream itself and checks that every bit is consumed exactly once, that the
+model's command log equals its own decode, and that the trace's
+``tst_ready``, ``chain_shift_en``, ``tst_out_valid``, ``scan_in``, errors,
+differences and records follow. It runs over every case in ``make test``. It
+was written after the model had been read, so a reading of an unclear
+sentence can still be shared.
+
 Flow of one test
 ----------------
 
@@ -159,7 +169,7 @@ Cover points
 
 The cover points are ``cover property`` statements in a checker bound into
 ``gd_codec`` (``dv/tb/gd_tb_cover.sv``), next to the four that the unit
-checkers in ``dv/sva/`` carry. They count in the coverage run only, which builds both
+checkers in ``dv/sva/`` carry. They count in the coverage run, which builds both
 testbenches with line and user coverage, runs the whole suite and merges the
 data of both builds. Every point must be hit at least once, and a point that
 the suite does not reach is reported as a failure, never dropped. A group
@@ -277,3 +287,77 @@ runs the test named in its row, after checking that the test passes on the
 unmutated copy. A mutant is killed when its test fails or the cycle watchdog
 fires. A survivor is either proved equivalent with eqy (``dv/mutants/eqy/``)
 or waived with a reason in the table, two at most.
+
+CI run
+------
+
+``make test`` runs the suite once, on the testbenches built with line and
+user coverage, and records the results with a digest of ``rtl/`` and ``dv/``
+in ``build/cov/run.json``. ``make coverage`` reports on that run and repeats
+the suite only when a source has changed, so the testbenches built without
+coverage are used only by the mutant runs and by hand. Each model process
+gets a batch of cases, because galois compiles its decoder once per process.
+The testbench initial block, a single C++ function of about 90,000 lines, is
+compiled without optimization. Every mutant starts from the objects and
+vectors of its test on the unmutated copy, so only the C++ that the fault
+changes is recompiled, and its test stops at the first failure. The formal
+tasks run side by side, and ``.ci/run`` runs them beside the other targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall time
+   * - ``.ci/run`` in a fresh clone, pinned to two cores
+     - 30 min 38 s (other builds ran on the remaining cores)
+   * - ``.ci/run`` in a fresh clone, eight cores
+     - 16 min 32 s (a layout run used four of the cores)
+
+Sign-off runs outside CI
+------------------------
+
+These targets run by hand before a release, because each takes longer than a
+CI run allows or needs the flow's PDK files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+   * - ``make crosscheck``
+     - the decoder unit testbench at M = 9 with a record dump, then galois's
+       BCH(511, 493) decoder on all 511 single and 130,305 double failures.
+       Each decoded word must equal the injected chains and the decoder's
+       record. A word that galois cannot decode, a missing or short record
+       file and an unparsed line all fail.
+   * - ``make synth``
+     - synthesis and timing of the full build at 2.78 ns before placement,
+       and a second, hierarchical synthesis that only counts cells and flops
+       per unit
+   * - ``make pnr``
+     - the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, for
+       ``gd_codec`` at M = 4 and for ``gd_diag_decoder``, ``gd_dict_store``,
+       ``gd_index_dec``, ``gd_shift_seq`` and ``gd_bch_compactor`` at M = 9,
+       two runs at a time, then ``syn/pnr_report.py``, which fails on an
+       unrouted net, a router DRC violation, a negative setup or hold slack
+       at either corner, or a missing report or line. The README lists which
+       runs were made and which were not.
+   * - ``make gls``
+     - the M = 4 netlist of the synthesis step, simulated two ways. Verilator
+       runs the vector case ``m4_chains_7_8`` with the same testbench and
+       vectors as RTL, with the ASAP7 logic-cell models and our own models of
+       the two flop cells, because Verilator orders the PDK's flop primitives
+       so that a new value passes two flops on one edge. Icarus starts the
+       netlist with every flop, the macro and the free inputs at X, holds both
+       resets for eight clocks, and checks for 248 clocks that ``tst_ready``,
+       ``tst_out_valid``, ``chain_shift_en``, ``occ_capture_req``, ``pready``,
+       ``pslverr``, ``irq``, ``tst_out``, ``scan_in`` and ``prdata`` are
+       known and at their idle levels, with 16 register reads compared with
+       the reset values. The bound checkers and cover points read RTL
+       internals, so they are not part of either netlist run.
+
+For this state of the design, ``make crosscheck``, ``make synth`` and ``make
+gls`` were run in full and passed. The layout runs were made one by one with
+the config and SDC of ``make pnr`` and read with ``syn/pnr_report.py``. The
+target itself ran end to end for ``gd_bch_compactor`` only. The README gives
+the figures of every run and lists the runs that did not finish.

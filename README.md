@@ -49,40 +49,71 @@ bits). Both are built from the same files.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the RTL, `gd_codec.f` (file list), `include/gd_params.vh`, the register header `gd_codec_regs.h`, lint waivers |
-| `dv/model/` | Python transaction-level model and vector generator |
+| `dv/model/` | Python transaction-level model, vector generator and a second, independent reader of the stream |
 | `dv/tb/` | module-based SystemVerilog testbench |
 | `dv/sva/` | bound checkers, one per unit |
-| `dv/unit/` | unit testbenches of the front end with the index decoder, and of the diagnosis decoder |
+| `dv/unit/` | unit testbenches of the front end with the index decoder, and of the diagnosis decoder, with the galois cross-check |
 | `dv/formal/` | SymbiYosys proofs at `M = 4` |
 | `dv/mutants/` | the mutant table and its scripts |
+| `dv/gls/` | gate-level runs of the `M = 4` netlist |
 | `dv/tests/cases/` | test cases (model inputs) |
 | `dv/models/` | simulation model of the ASAP7 `fakeram7_256x256` macro |
 | `doc/` | interface specification, architecture, verification plan, design review |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `syn/` | OpenROAD flow configuration, constraints and report scripts for ASAP7 |
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with `galois`, `numpy` and `pytest`, and for synthesis the
-OpenROAD flow scripts in `$FLOW_HOME`. The test command, which `.ci/run`
-calls after installing the Python packages, is:
+eqy, Python 3 with `galois`, `numpy` and `pytest`, and for synthesis, layout
+and the gate-level runs the OpenROAD flow scripts in `$FLOW_HOME` and Icarus
+Verilog. The test command, which `.ci/run` calls after installing the Python
+packages, is the following. `.ci/run` starts `make formal` in the background,
+runs the other targets beside it and fails if either part fails.
 
 ```
-make lint test elab formal coverage mutants
+make formal
+make lint test elab coverage mutants
 ```
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, checkers included |
-| `make test` | the header compile check and `dv/run_tests.py`: model-generated vector tests, directed tests, unit testbenches, model self-checks |
+| `make test` | the header compile check and `dv/run_tests.py`: model-generated vector tests, directed tests, unit testbenches, model self-checks, on the testbenches built with coverage |
 | `make elab` | Yosys reads both builds and fails on any latch, loop, undriven or multiply driven net |
 | `make formal` | exact diagnosis and sequencer proofs at `M = 4` |
-| `make coverage` | the suite again with line, branch and cover-point coverage, 90% required |
+| `make coverage` | line, branch and cover-point coverage of the `make test` run, 90% required |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.csv`, each against its test |
-| `make synth` | synthesis and timing of the full build on ASAP7 at 2.78 ns (not in CI) |
+| `make crosscheck` | galois decodes every single and double failure at `M = 9` and checks the decoder's records (not in CI) |
+| `make synth` | synthesis and timing of the full build on ASAP7 at 2.78 ns, and a per-unit count (not in CI) |
+| `make pnr` | layout of the runs listed below (not in CI) |
+| `make gls` | the `M = 4` netlist runs a vector case and leaves reset from X (not in CI) |
 
 A single test or group runs with `python3 dv/run_tests.py NAME...`, and
 `--m 4` selects the reduced build.
+
+The full build synthesizes to about 84,000 cells with two macros and does
+not route within 24 GiB, so `make pnr` lays out the whole block at the reduced
+size and, at full size, the units whose logic widens with the chain count. It
+runs the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, from one
+config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`):
+
+- `gd_codec` at `M = 4` (15 chains, one macro), every unit and the macro
+  placed and routed together
+- `gd_diag_decoder` at `M = 9`, with its 64 branches and the cube logic
+- `gd_dict_store` at `M = 9`, with two macros and the 511-bit read-to-queue
+  path
+- `gd_index_dec` at `M = 9`, with the decode and take path of the funnel loop
+- `gd_shift_seq` at `M = 9`, with the slice queue and the 511-bit scan and mask
+  registers
+- `gd_bch_compactor` at `M = 9`, with both XOR stages over 511 chains
+
+The other units have the same logic depth at both sizes or only register wider
+vectors, so the `M = 4` run represents them. A unit laid out alone takes its
+port delays from the clock pin of one of its own flops, because in the codec
+its ports are driven and loaded by flops of the same clock tree.
+`syn/pnr_report.py` reads every run's reports and fails unless every net is
+routed, the router reports no DRC violation and the setup and hold slack is
+not negative at either corner.
 
 ## Measured results
 
@@ -91,42 +122,92 @@ A single test or group runs with `python3 dv/run_tests.py NAME...`, and
 | plain hits at 16 channels, index width 2 to 8 | one slice per clock, every shift clock equal to the model's | `make test` (`hits_w2` to `hits_w8`) |
 | slice entry and output clocks in every mode | equal to the model's on every clock of every case | `make test` |
 | single and double chain failures at N = 511 | all 511 and 130,305 named exactly | `make test` (`diag_decoder_m9`) |
+| the same, against galois's BCH(511, 493) decoder | all 511 and 130,305 decoded by galois to the injected chains and equal to the decoder's records | `make crosscheck` (7 min 41 s on two cores) |
 | three and four failing chains | 10,000 of each, none reported clean | `make test` (`diag_decoder_m9`) |
 | chains 7 and 8 failing, `M = 4` | difference α^11, α^5, record of chains 7 and 8 | `make test` (`m4_chains_7_8`, `two_chains_m4`) |
 | one failing cycle in eight, drained at the specified rate | no record lost | `make test` (`rate_one_in_eight`, `m4_rate_one_in_eight`) |
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
-| tests | 110 passed, 0 failed | `make test` |
-| RTL lines and branch arms hit | 100% of 443 lines and 330 arms, after 5 exclusions with reasons in `dv/coverage_exclusions.txt`; 48 of 48 cover points | `make coverage` |
+| tests | 126 passed, 0 failed | `make test` |
+| RTL lines and branch arms hit | 100% of 444 lines and 328 arms, after 5 exclusions with reasons in `dv/coverage_exclusions.txt`; 48 of 48 cover points | `make coverage` |
 | mutants | 24 killed, 4 proved equivalent, 2 waived with reasons | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
-| cells, full build | 84,703 including two `fakeram7_256x256` macros | `make synth` |
-| worst setup slack at 2.78 ns, slow corner, before placement | +1,237 ps (port to port), +1,763 ps register to register, +1,770 ps into the funnel, +1,884 ps into the decoder | `make synth` |
+| CI run time in a fresh clone | 30 min 38 s pinned to two cores, 16 min 32 s on eight cores with a layout run on four of them | `.ci/run` |
+| cells, full build | 84,048 including two `fakeram7_256x256` macros, of which 15,947 flops (84,707 and 15,948 before the read-hold flops were removed and the active-chain decode was shared) | `make synth` |
+| worst setup slack at 2.78 ns, slow corner, before placement | +1,127 ps (port to port), +1,767 ps register to register and into the funnel, +1,834 ps into the decoder | `make synth` |
+| gate-level, `M = 4` netlist | `m4_chains_7_8` equal to RTL on every clock; from X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values | `make gls` |
+| layout, `gd_codec` at `M = 4` | 34,525 cells and one macro at 41.2% of 18,109 µm², every net routed, no DRC violation, setup slack +777 ps (WC) and +1,309 ps (BC), hold slack +58 ps (WC) and +23 ps (BC) | `make pnr` run |
+| layout, `gd_diag_decoder` at `M = 9` | 7,256 cells, every net routed, no DRC violation, setup slack +1,291 ps (WC) and +1,507 ps (BC), hold slack +20 ps (WC) and +24 ps (BC) | `make pnr` run |
+| layout, `gd_index_dec` at `M = 9` | 6,120 cells, every net routed, no DRC violation, setup slack +662 ps (WC) and +1,197 ps (BC), hold slack +21 ps (WC) and +39 ps (BC) | `make pnr` run |
+| layout, `gd_bch_compactor` at `M = 9` | 4,694 cells, every net routed, no DRC violation, setup slack +1,758 ps (WC) and +1,995 ps (BC), hold slack +16 ps (WC) and +32 ps (BC) | `make pnr` run |
 
-The expected values of the double failures are the injected chain pairs.
-galois's BCH(511, 493) decoder checks every single failure, every three- and
-four-chain case and 1,000 sampled double failures, because it takes about
-20 ms per word.
+The cells and flops of the full build per unit, from the hierarchical
+synthesis of `make synth` (whose total, 85,186 cells, is a little above the
+flat run's):
+
+| unit | cells | flops |
+| --- | ---: | ---: |
+| `u_shift_seq` | 24,658 | 4,980 |
+| `u_fail_log` | 18,371 | 3,412 |
+| `u_diag_queue` | 10,420 | 1,939 |
+| `u_dict_store` | 6,911 | 1,092 |
+| `u_diag_decoder` | 6,817 | 1,122 |
+| `u_xmask` | 4,993 | 1,587 |
+| `u_index_dec` | 4,814 | 646 |
+| `u_stream_fe` | 4,166 | 637 |
+| `u_bch_compactor` | 3,172 | 414 |
+| `u_apb_regs` | 836 | 105 |
+| `u_capture_hs`, reset synchronizers, top | 28 | 13 |
 
 ## Known issues
 
-- The timing figures are from synthesis before placement, with unbuffered
-  resets. `make pnr` (placement, routing, both corners) and the gate-level
-  check of the netlist started from X have not been run.
+- `make pnr` has not been run as one target. Each run was made by hand with
+  its config and SDC, and `syn/pnr_report.py` read the results. The target
+  ran end to end for `gd_bch_compactor` only. The `gd_diag_decoder`,
+  `gd_index_dec` and `gd_bch_compactor` runs were made before unit runs took
+  their port delays from an internal clock pin, so their hold slack is against
+  the ideal clock at the ports, which is the stricter check.
+- `gd_dict_store` at `M = 9` has no finished layout. The first run stopped in
+  clock tree synthesis, when hold repair reached its buffer limit with 1,605
+  endpoints failing at WC (worst −143 ps, from an input port to the read
+  stage), because the unit's own clock tree adds about 280 ps of insertion
+  delay that the ideal port clock does not see. With the port delays taken
+  from an internal clock pin, the second run passed clock tree synthesis with
+  no setup or hold violation and global routing, and was still in detailed
+  routing when this README was written.
+- `gd_shift_seq` at `M = 9` has no finished layout. Detailed routing takes
+  about 40 minutes a pass on four threads, and the run was stopped twice in
+  it to free the host for the other runs. Its best figures, after clock tree
+  synthesis, are +1,176 ps setup and +0.004 ps hold slack at WC, and global
+  routing had no overflow.
+- The wires between units at `M = 9` are not laid out, and the gate-level
+  runs use the synthesized netlist, not the routed one.
+- Because the layout is not complete, this state is not released as 1.0.
 - The sequencer progress proof is bounded at depth 22 with L of at most 2, and
   covers the full bound only for entries that reach the head early. The
   inductive diagnosis proof assumes fail-log stalls of at most three clocks in
   a row. The mutant equivalence proofs run at `M = 4` only.
-- The expected chains of the 130,305 double failures are the injected pairs.
-  galois's decoder cross-checks only 1,000 of them, at about 20 ms per word.
-- The Python model and its stream builder share the decoder state code, so a
-  misreading of the specification there would appear on both sides. The front
-  end and index decoder unit testbench has its own, separate reference.
+- `make test` checks 1,000 sampled double failures against galois. All
+  130,305 are checked by `make crosscheck`, which is not in CI because galois
+  takes about 10 ms a word.
+- The second stream reader was written after the model had been read, so
+  where the specification is unclear both can share one reading.
 - Coverage counts a line or arm as hit if any instance reaches it in either
-  build. Counted per instance and build, the top-level suite reaches 97.7% of
-  the branch arms.
+  build.
 - Mutants 15 and 18 are waived, because their reset values are never read for
   reasons that span several units, which a module-level proof cannot show.
-- The directed reset and handshake tests run on one seed and use no masks or
-  X sources. Masks and X sources are covered by the vector cases.
-- The SRAM wrapper holds the last read word in 511 flops, because the macro's
-  read data is undefined after a write or an idle clock.
+- No test checks that a dictionary write in flight may be lost at a codec
+  reset, that overflow events are not recorded while the registers are in
+  reset, that entries needing no shift still pop while a handshake left over
+  from a codec reset runs, or that the handshake is reset only by both resets
+  together.
+- The specification does not say whether a `LOG_HEAD0` read before a register
+  reset arms a `LOG_HEAD1` pop after it, what a stream that opens while the
+  registers are in reset captures, or whether a capture that begins in the
+  last cycle before a codec reset raises `occ_capture_req`.
+- The gate-level vector run uses zero delays, two-state simulation and our own
+  models of the two ASAP7 flop cells, because Verilator orders the PDK's flop
+  primitives so that a new value passes two flops on one edge. The start from
+  X holds `tst_en`, `psel`, `penable` and `occ_capture_ack` low from the first
+  clock.
+- CI runs the suite on the testbenches built with coverage only. The builds
+  without coverage are used by the mutant runs.
