@@ -139,6 +139,7 @@ not negative at either corner.
 | layout, `gd_diag_decoder` at `M = 9` | 7,256 cells, every net routed, no DRC violation, setup slack +1,291 ps (WC) and +1,507 ps (BC), hold slack +20 ps (WC) and +24 ps (BC) | `make pnr` run |
 | layout, `gd_index_dec` at `M = 9` | 6,120 cells, every net routed, no DRC violation, setup slack +662 ps (WC) and +1,197 ps (BC), hold slack +21 ps (WC) and +39 ps (BC) | `make pnr` run |
 | layout, `gd_bch_compactor` at `M = 9` | 4,694 cells, every net routed, no DRC violation, setup slack +1,758 ps (WC) and +1,995 ps (BC), hold slack +16 ps (WC) and +32 ps (BC) | `make pnr` run |
+| layout, `gd_dict_store` at `M = 9` | 9,965 cells and two macros at 41.2% of 16,400 µm², every net routed, no DRC violation, setup slack +1,499 ps (WC) and +1,834 ps (BC), hold slack +62 ps (WC) and +26 ps (BC) | `make pnr` run |
 
 The cells and flops of the full build per unit, from the hierarchical
 synthesis of `make synth` (whose total, 85,186 cells, is a little above the
@@ -162,18 +163,13 @@ flat run's):
 
 - `make pnr` has not been run as one target. Each run was made by hand with
   its config and SDC, and `syn/pnr_report.py` read the results. The target
-  ran end to end for `gd_bch_compactor` only. The `gd_diag_decoder`,
+  ran end to end for `gd_bch_compactor` only. The `gd_dict_store` run passed
+  on its second attempt, after unit runs took their port delays from an
+  internal clock pin. The first stopped in clock tree synthesis with 1,605
+  hold endpoints failing against the ideal port clock. The `gd_diag_decoder`,
   `gd_index_dec` and `gd_bch_compactor` runs were made before unit runs took
   their port delays from an internal clock pin, so their hold slack is against
   the ideal clock at the ports, which is the stricter check.
-- `gd_dict_store` at `M = 9` has no finished layout. The first run stopped in
-  clock tree synthesis, when hold repair reached its buffer limit with 1,605
-  endpoints failing at WC (worst −143 ps, from an input port to the read
-  stage), because the unit's own clock tree adds about 280 ps of insertion
-  delay that the ideal port clock does not see. With the port delays taken
-  from an internal clock pin, the second run passed clock tree synthesis with
-  no setup or hold violation and global routing, and was still in detailed
-  routing when this README was written.
 - `gd_shift_seq` at `M = 9` has no finished layout. Detailed routing takes
   about 40 minutes a pass on four threads, and the run was stopped twice in
   it to free the host for the other runs. Its best figures, after clock tree
