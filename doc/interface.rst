@@ -456,10 +456,15 @@ is processed from cycle a + W + 1.
 
 A capture request that has been raised is always completed, whether the stream
 aborts or the codec is reset. The handshake is reset only when ``rst_n`` and
-``presetn`` are asserted together. After a codec reset the sequencer makes no
-shift and raises no request until the handshake left over from before the
-reset is complete. Entries that need no shift still pop meanwhile, and
-``STATUS`` shows sequencer state 3 only while such a handshake is in progress.
+``presetn`` are asserted together (see Resets). After a codec reset the
+sequencer makes no shift and raises no request until the handshake left over
+from before the reset is complete. Entries that need no shift still pop
+meanwhile in their first cycle at the head, and their credits return as usual.
+These are a mask, a pattern start that closes no pattern or one that already
+has L shifts, and an end of stream that carries abort or has nothing to pad or
+flush. The first entry that needs a shift waits at the head, so the decoder can
+run ahead of it by the credits that remain. ``STATUS`` shows sequencer state 3
+only while such a handshake is in progress.
 
 Pattern numbers count completed captures from the codec reset or from a
 pattern counter clear, and run across streams. The first pattern captured gets
@@ -717,30 +722,86 @@ Resets
 ------
 
 Both reset inputs are active low. Each passes a three-flop synchronizer, so
-assertion and release both take effect three clocks after the pin changes, and
-the logic behind it is in reset from then until three clocks after release.
-Signals that cross into the other domain are gated one clock before a domain
-enters reset, so neither domain can sample a half-cleared value.
+assertion and release both take effect three clocks after the pin changes. A
+pin that is first sampled low by the edge that ends cycle t puts its domain in
+reset from cycle t + 3, and a pin that is first sampled high again by the edge
+that ends cycle u releases the domain from cycle u + 3. Cycle t + 2 is the last
+cycle before the reset, and cycle u + 3 the first cycle after it.
 
 A reset pulse on either pin must last at least three clocks. At power-up both
 pins must be held low for at least three clocks with ``clk`` running. Until
 then the outputs are undefined, and from the first clock after release every
 output is known.
 
+In the last cycle before a domain enters reset, the transfers that could leave
+a half-cleared value behind are gated:
+
+- before a codec reset, error and overflow events, the record offered to the
+  fail log, a pattern counter clear and the dictionary access of a command are
+  dropped
+- before a register reset, the fail log takes no record, and the decoder holds
+  it
+
+Nothing else is gated. A stream that opens and a capture that begins in that
+cycle behave as in any other cycle, as described below.
+
+Codec reset
+~~~~~~~~~~~
+
 ``rst_n`` alone resets the codec datapath: front end, decoder, dictionary store
-pipeline (the dictionary contents are kept, except that a write still in flight
-may be lost), sequencer, mask, compactor,
-syndrome queue and diagnosis decoder. The stream is abandoned at once:
-``chain_shift_en`` drops, the funnel and the queues empty, and syndromes or records not yet
-logged are lost. The registers, the sticky errors, the overflow count and the
-fail log keep their contents, and the reset itself sets no error bit. ``tst_ready`` is low while the codec is in reset,
-and a stream can open in the first cycle after the reset ends if ``tst_en`` is
-high. The pattern counter restarts at 0.
+pipeline, sequencer, mask, compactor, syndrome queue and diagnosis decoder. The
+stream is abandoned at once: ``chain_shift_en`` drops, the funnel and the
+queues empty, and syndromes or records not yet logged are lost. The registers,
+the sticky errors, the overflow count and the fail log keep their contents, and
+the reset itself sets no error bit. ``tst_ready`` is low while the codec is in
+reset, and a stream can open in the first cycle after the reset if ``tst_en``
+is high. The pattern counter restarts at 0.
+
+The dictionary contents are kept. A dictionary write is applied one cycle after
+its command is issued (see Decode), so a write whose command is issued in one
+of the last two cycles before the codec reset may be lost. Its entry then holds
+either its old or its new word, never a mix of the two. Every write issued
+earlier is kept, and a write whose last data bits were still in the funnel is
+lost with the stream.
+
+A capture that begins in the last cycle before the codec reset raises
+``occ_capture_req`` in the next cycle, the first cycle of the reset, and its
+handshake is completed like any other that the reset finds in progress. No
+capture begins while the codec is in reset.
+
+Register reset
+~~~~~~~~~~~~~~
 
 ``presetn`` alone returns the registers to their reset values and empties the
-fail log. A running stream continues with the mode it captured. While the
-register domain is in reset the log accepts no record, the diagnosis decoder
-stalls, and error and overflow events are not recorded. An APB transfer in the
-first cycle after the reset ends sees the reset values.
+fail log. A running stream continues with the mode it captured. An APB transfer
+in the first cycle after the reset sees the reset values.
 
-The capture handshake is reset only when both resets are asserted together.
+While the register domain is in reset the log accepts no record and the
+diagnosis decoder stalls. Error and overflow events that reach the register
+block in reset are not recorded. A syndrome dropped at the queue in cycle p
+reaches it in cycle p + 1, so a drop in the last cycle of the reset is the first
+one counted. ``OVERFLOW`` therefore reads 0 in the first cycle after the reset
+however many syndromes were dropped during it, and counts again from then on.
+
+The reset also clears the pop arming of ``LOG_HEAD1``. A ``LOG_HEAD0`` read
+before the reset therefore arms nothing after it, and the first ``LOG_HEAD1``
+after the reset returns 0 and pops nothing until a ``LOG_HEAD0`` read after the
+reset has returned valid = 1, even if records have arrived since.
+
+A stream captures the mode registers as they stand in its open cycle. A stream
+that opens in or before the last cycle before the register reset captures the
+written values. A stream that opens later, while the domain is in reset or
+after it, captures the reset values of every mode field, until software writes
+the registers again.
+
+Both resets
+~~~~~~~~~~~
+
+The capture handshake is reset only when both pins are low together, through a
+synchronizer of its own. If both pins are first sampled low together by the
+edge that ends cycle t, ``occ_capture_req`` is low from cycle t + 3, whichever
+pin fell first. The overlap must last at least three clocks. Either reset alone
+leaves the request and the handshake running. A request withdrawn this way is
+not completed, so the clock controller must be reset with the codec. An
+acknowledge that is still high afterwards holds off the next capture until it
+falls.

@@ -164,6 +164,86 @@ On a rising ``occ_capture_req`` the model waits the latency, applies the
 capture function and raises ``occ_capture_ack``. After the request falls it
 waits the latency and drops the acknowledge.
 
+Directed tests
+--------------
+
+Directed tests drive hand-assembled streams from the testbench
+(``dv/tb/gd_tb_directed.svh``) and predict shifts, words and records with the
+testbench's own GF(2^M) functions and chain model. ``dv/run_tests.py`` runs
+each one on both builds. A seeded test picks its reset point or pin order
+from the run seed and runs on four seeds from ``--seed``. The others run on
+``--seed`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - seeded
+   * - ``registers``
+     - reset values, address decode, PSLVERR, refused mode writes, byte strobes
+     - no
+   * - ``interrupt``
+     - sticky errors, write-one-to-clear, ``irq`` and its enables
+     - no
+   * - ``log_pop``
+     - the ``LOG_HEAD1`` pop rule, the peek registers and a log clear
+     - no
+   * - ``two_chains``
+     - chains 7 and 8 failing together and chain 2 alone
+     - no
+   * - ``codec_reset``
+     - ``rst_n`` alone in mid-traffic, at a shift, a capture, an unload or a
+       log read
+     - yes
+   * - ``apb_reset``
+     - ``presetn`` alone in mid-traffic, at the same four points
+     - yes
+   * - ``capture_abort_lat0``, ``_lat1``, ``_lat20``
+     - a stream that stops after its capture codeword, at three
+       clock-controller latencies
+     - no
+   * - ``capture_reset_lat0``, ``_lat1``, ``_lat20``
+     - a codec reset while the request is up, and the leftover handshake
+     - no
+   * - ``dict_write_reset``
+     - dictionary writes cut by a codec reset on one channel. A write issued
+       in the cycle the pin is first sampled low is kept, one issued in
+       either of the next two cycles holds its old or its new word whole, and
+       one whose bits are still in the funnel is lost
+     - no
+   * - ``overflow_apb_reset``
+     - a failing unload that overflows the syndrome queue inside a register
+       reset. ``OVERFLOW`` reads 0 in the first cycle after it, the records
+       read are the first failing words in order, and a second stream obeys
+       the sum rule with a non-zero count
+     - no
+   * - ``resume_pops``
+     - a pattern start and 30 mask selects pop under the handshake left from
+       a codec reset, so the tester has sent the whole stream before the
+       handshake completes, and no shift is made until then
+     - no
+   * - ``handshake_reset``
+     - a request that is never acknowledged stays up through ``rst_n`` alone
+       and ``presetn`` alone, and is low from the third cycle after the pins
+       overlap, whichever falls first
+     - yes
+   * - ``log_arm_reset``
+     - a ``LOG_HEAD0`` read before a register reset does not arm a
+       ``LOG_HEAD1`` pop of a record that arrives after it
+     - no
+   * - ``mode_apb_reset``
+     - the modes captured by a stream that opens in the last cycle before a
+       register reset (written values), in its first cycle, later in it or in
+       the first cycle after it (reset values), with the capture window
+       measured on the pins
+     - yes
+   * - ``capture_edge_lat0``, ``_lat1``, ``_lat20``
+     - a capture that begins in the last cycle before a codec reset raises
+       its request in the first cycle of the reset, and one that would begin
+       a cycle later raises none, at three clock-controller latencies
+     - no
+
 Cover points
 ------------
 

@@ -34,10 +34,19 @@ DIRECTED = (
     "capture_reset_lat0",
     "capture_reset_lat1",
     "capture_reset_lat20",
+    "dict_write_reset",
+    "overflow_apb_reset",
+    "resume_pops",
+    "handshake_reset",
+    "log_arm_reset",
+    "mode_apb_reset",
+    "capture_edge_lat0",
+    "capture_edge_lat1",
+    "capture_edge_lat20",
 )
 
 # These pick their reset point from the seed, so they run on four seeds from --seed.
-SEEDED = ("codec_reset", "apb_reset")
+SEEDED = ("codec_reset", "apb_reset", "handshake_reset", "mode_apb_reset")
 SEED_COUNT = 4
 
 

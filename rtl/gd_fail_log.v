@@ -49,8 +49,8 @@ module gd_fail_log #(
   reg  [GD_LOG_CNT_W-1:0] count_next;
 
   // ACCEPT AND REMOVE
-  // No record is taken in the clock before the register domain enters reset, so none is half written.
-  assign fl_ready = !full_q && rst_early_n;
+  // No record is taken from the clock before the register domain enters reset until it leaves it, so none is half written or lost.
+  assign fl_ready = !full_q && rst_early_n && rst_n;
   assign push = dd_rec_valid && fl_ready && codec_rst_early_n;
   assign pop = fl_pop && (count_q != {GD_LOG_CNT_W{1'b0}}) && !fl_clear;
   assign push_record = {dd_rec_kind, dd_rec_pattern, dd_rec_cycle, dd_rec_chain_a, dd_rec_chain_b};

@@ -1509,6 +1509,635 @@
     expect_reg("ERR after the two-chain stream", REG_ERR, 32'h7F, 32'h0);
   endtask
 
+  // OPEN RESET POINTS
+  // Each test below places a reset pin on an exact cycle of the interface
+  // schedule, so the outcome it checks is the one the specification gives.
+  function automatic void read_seed();
+    if (!$value$plusargs("verilator+seed+%d", run_seed)) run_seed = 1;
+  endfunction
+
+  function automatic word_t random_word(input int active);
+    word_t data;
+    for (int b = 0; b < NCH; b += 32) begin
+      logic [31:0] chunk;
+      chunk = $urandom;
+      for (int k = 0; k < 32 && b + k < NCH; k++) data[b+k] = chunk[k];
+    end
+    return data & active_mask(active);
+  endfunction
+
+  function automatic int sent_bits(input int total);
+    return total - u_tester.stream_bits.size();
+  endfunction
+
+  // Words of the latest capture under the given unmasked chains.
+  function automatic void predict_masked(input word_t unmasked);
+    for (int k = 0; k < build_length; k++) begin
+      longint key;
+      key = longint'(u_chains.pattern - 1) * MAX_LEN + k;
+      if (!u_chains.responses.exists(key)) begin
+        mismatch($sformatf("no response captured for cycle %0d", k));
+        return;
+      end
+      expected_words.push_back(compact(u_chains.responses[key] & unmasked));
+    end
+  endfunction
+
+  // DICTIONARY WRITE CUT BY A CODEC RESET
+  // On one channel the decoder always waits for bits, so the command of a write
+  // is issued in the cycle after its last bit is sampled. Round r drops the pin
+  // so that the command of the second write falls r cycles after the cycle in
+  // which the pin is first sampled low; in round 3 its last bits are still in
+  // the funnel when the reset takes effect.
+  task automatic test_dict_write_reset();
+    int entries[3];
+    word_t old_words[3];
+    word_t new_words[3];
+    word_t seen;
+    int last_bit;
+    int total;
+    int target;
+
+    read_seed();
+    reset_all();
+    log_shifts = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      string where;
+      where = $sformatf("round %0d", round);
+      entries[0] = $urandom_range(255, 0);
+      do entries[1] = $urandom_range(255, 0); while (entries[1] == entries[0]);
+      do entries[2] = $urandom_range(255, 0);
+      while (entries[2] == entries[0] || entries[2] == entries[1]);
+      foreach (old_words[i]) begin
+        old_words[i] = random_word(NCH);
+        new_words[i] = ~old_words[i] & active_mask(NCH);
+      end
+
+      // old words at full rate
+      reg_write(REG_MODE0, mode0_value(NCH, 3));
+      reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+      stream_mode(NCH, 3, 8, 1'b0);
+      foreach (entries[i]) cw_dict_write(entries[i], old_words[i]);
+      cw_end(1'b0);
+      send_stream(16, 1'b0);
+      wait_quiet({where, ", old words"});
+
+      // new words on one channel, cut by the reset
+      reg_write(REG_MODE1, mode1_value(1, 8, 256, 1, 1'b0));
+      stream_mode(NCH, 3, 8, 1'b0);
+      cw_dict_write(entries[0], new_words[0]);
+      cw_dict_write(entries[1], new_words[1]);
+      last_bit = u_tester.stream_bits.size() - 1;
+      cw_dict_write(entries[2], new_words[2]);
+      cw_end(1'b0);
+      total = u_tester.stream_bits.size();
+      target = last_bit + 1 - round;
+      send_stream(1, 1'b0);
+      do @(posedge clk); while (sent_bits(total) < target);
+      if (sent_bits(total) != target) begin
+        mismatch($sformatf("%s: %0d bits sent when the pin fell, expected %0d", where,
+                           sent_bits(total), target));
+      end
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      u_tester.abandon(1'b0);
+      repeat (6) @(posedge clk);
+      reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+      rst_n <= 1'b1;
+      while (u_tester.sending) @(posedge clk);
+
+      // read back
+      shift_log.delete();
+      stream_mode(NCH, 3, 8, 1'b0);
+      cw_pattern_start();
+      foreach (entries[i]) cw_hit(entries[i]);
+      cw_capture();
+      cw_end(1'b1);
+      send_stream(16, 1'b0);
+      wait_quiet({where, ", read back"});
+      if (shift_log.size() != 6) begin
+        mismatch($sformatf("%s: %0d shifts in the read back, expected 6", where,
+                           shift_log.size()));
+        continue;
+      end
+      check_value({where, ": first write, issued long before the reset"}, 0,
+                  64'(|((shift_log[0] & active_mask(NCH)) ^ new_words[0])));
+      seen = shift_log[1] & active_mask(NCH);
+      if (round == 0) begin
+        check_value({where, ": second write, issued in the cycle the pin was sampled low"}, 0,
+                    64'(|(seen ^ new_words[1])));
+      end else if (round == 3) begin
+        check_value({where, ": second write, bits still in the funnel"}, 0,
+                    64'(|(seen ^ old_words[1])));
+      end else if (seen !== old_words[1] && seen !== new_words[1]) begin
+        mismatch($sformatf("%s: second write left a mix of its old and new words, 0x%0h", where,
+                           seen));
+      end else begin
+        $display("INFO %s: %0s, write issued %0d cycles before the codec reset kept the %0s word",
+                 test_name, where, 3 - round, seen === new_words[1] ? "new" : "old");
+      end
+      check_value({where, ": third write, never issued"}, 0,
+                  64'(|((shift_log[2] & active_mask(NCH)) ^ old_words[2])));
+      for (int i = 3; i < 6; i++) check_value({where, ": flush shift"}, 0, 64'(|shift_log[i]));
+    end
+    expect_reg("ERR after the cut writes", REG_ERR, 32'h7F, 32'h0);
+  endtask
+
+  // OVERFLOW ACROSS A REGISTER RESET
+  // Every unload word of a fast flush fails, and the whole unload falls inside
+  // the register reset, so the queue fills behind the stalled decoder.
+  task automatic overflow_stream(input string where);
+    reg_write(REG_MODE0, mode0_value(NCH, 64));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b1));
+    reg_write(REG_MODE2, 32'd64);
+    stream_mode(NCH, 64, 8, 1'b1);
+    shift_log.delete();
+    u_tester.words.delete();
+    expected_shifts.delete();
+    expected_words.delete();
+    expected_records.delete();
+    fill_dictionary(4);
+    cw_pattern_start();
+    for (int k = 0; k < 64; k++) cw_hit((k * 3 + 1) % 4);
+    cw_capture();
+    cw_end(1'b1);
+    send_stream(16, 1'b0);
+  endtask
+
+  task automatic test_overflow_apb_reset();
+    logic [31:0] data;
+    logic [31:0] overflow;
+    bit error;
+    int failing;
+    int next;
+
+    reset_all();
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+
+    // drops in reset
+    overflow_stream("stream in reset");
+    while (occ_capture_req !== 1'b1) @(posedge clk);
+    presetn <= 1'b0;
+    while (u_tester.words.size() < 64) @(posedge clk);
+    repeat (4) @(posedge clk);
+    presetn <= 1'b1;
+    repeat (2) @(posedge clk);
+    u_apb.read(REG_OVERFLOW, data, error);
+    if (error || data !== 32'h0) begin
+      mismatch($sformatf("OVERFLOW in the first cycle after the APB reset: 0x%08h PSLVERR %b",
+                         data, error));
+    end
+    wait_quiet("stream in reset");
+    predict_unload(u_chains.pattern - 1, 0, 1'b1);
+    check_shifts("stream in reset");
+    check_words("stream in reset");
+    failing = expected_records.size();
+    collect_records();
+    $display("INFO %s: %0d failing words, %0d records after the APB reset", test_name, failing,
+             records_read.size());
+    if (records_read.size() < 32 || records_read.size() >= failing) begin
+      mismatch($sformatf("%0d records after the APB reset, expected 32 to %0d", records_read.size(),
+                         failing - 1));
+    end
+    foreach (records_read[i]) begin
+      if (i < failing && records_read[i] !== expected_records[i]) begin
+        mismatch($sformatf("record %0d after the APB reset: expected {0x%08h, 0x%08h} seen {0x%08h, 0x%08h}",
+                           i, expected_records[i][63:32], expected_records[i][31:0],
+                           records_read[i][63:32], records_read[i][31:0]));
+      end
+    end
+    expect_reg("OVERFLOW after the stream in reset", REG_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+
+    // drops after the reset are counted
+    overflow_stream("stream after reset");
+    wait_quiet("stream after reset");
+    predict_unload(u_chains.pattern - 1, 1, 1'b1);
+    check_shifts("stream after reset");
+    check_words("stream after reset");
+    failing = expected_records.size();
+    collect_records();
+    reg_read(REG_OVERFLOW, overflow);
+    check_value("records plus OVERFLOW after the reset", 64'(failing),
+                64'(records_read.size()) + 64'(overflow));
+    if (overflow == 0) mismatch("no drop counted after the APB reset");
+    next = 0;
+    foreach (records_read[i]) begin
+      while (next < failing && expected_records[next] !== records_read[i]) next++;
+      if (next == failing) begin
+        mismatch($sformatf("record %0d {0x%08h, 0x%08h} is not among the failing words in order", i,
+                           records_read[i][63:32], records_read[i][31:0]));
+        break;
+      end
+      next++;
+    end
+    expect_reg("ERR after the overflow streams", REG_ERR, 32'h7F, 32'h0);
+  endtask
+
+  // ENTRIES THAT NEED NO SHIFT UNDER A LEFTOVER HANDSHAKE
+  // A pattern start and 30 mask selects pop while the handshake from before the
+  // reset runs, so the whole stream is sampled before it completes. Without
+  // those pops the decoder would stop after six commands and the funnel would
+  // hold the tester back.
+  task automatic test_resume_pops();
+    int active;
+    int observed;
+    int total;
+    int polls;
+    logic [31:0] status;
+
+    reset_all();
+    u_occ.latency = 60;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    active = NCH;
+    reg_write(REG_MODE0, mode0_value(active, 4));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    reg_write(REG_MODE2, 32'd200);
+
+    // stream cut by the codec reset with its request up
+    stream_mode(active, 4, 8, 1'b0);
+    fill_dictionary(4);
+    cw_pattern_start();
+    for (int k = 0; k < 4; k++) cw_hit(k);
+    cw_capture();
+    cw_end(1'b1);
+    send_stream(16, 1'b1);
+    while (occ_capture_req !== 1'b1) @(posedge clk);
+    rst_n <= 1'b0;
+    u_tester.abandon(1'b0);
+    while (u_tester.sending) @(posedge clk);
+    repeat (8) @(posedge clk);
+
+    // stream U of pops, then its pattern
+    stream_mode(active, 4, 8, 1'b0);
+    expected_shifts.delete();
+    expected_words.delete();
+    cw_pattern_start();
+    for (int i = 0; i < 29; i++) begin
+      if ($urandom_range(1, 0) == 1) cw_mask(0, 0);
+      else cw_mask(2, $urandom_range(active - 1, 0));
+    end
+    observed = $urandom_range(active - 1, 0);
+    cw_mask(2, observed);
+    for (int k = 0; k < 4; k++) cw_hit((k + 2) % 4);
+    cw_capture();
+    cw_end(1'b1);
+    total = u_tester.stream_bits.size();
+    send_stream(16, 1'b0);
+    rst_n <= 1'b1;
+    shift_log.delete();
+    u_tester.words.delete();
+    repeat (3) @(posedge clk);
+    if (occ_capture_req !== 1'b1 && occ_capture_ack !== 1'b1) begin
+      mismatch("the handshake left from the codec reset ended inside it");
+    end
+
+    polls = 0;
+    while (occ_capture_req === 1'b1 || occ_capture_ack === 1'b1) begin
+      if (polls == 8) begin
+        reg_read(REG_STATUS, status);
+        check_value("STATUS sequencer state under the leftover handshake", 3, 64'(status[5:4]));
+      end else begin
+        @(posedge clk);
+      end
+      polls++;
+      if (shift_log.size() != 0) begin
+        mismatch("shift made while the handshake left from the reset runs");
+        break;
+      end
+    end
+    check_value("stream bits left when the leftover handshake completed", 0,
+                64'(u_tester.stream_bits.size()));
+    $display("INFO %s: %0d stream bits sampled under the leftover handshake", test_name, total);
+
+    wait_quiet("stream U");
+    predict_masked(one_chain(observed) & active_mask(active));
+    check_shifts("stream U");
+    check_words("stream U");
+    check_value("captures", 2, 64'(u_occ.captures));
+    expect_reg("ERR after stream U", REG_ERR, 32'h7F, 32'h0);
+  endtask
+
+  // HANDSHAKE AND THE TWO RESETS
+  // A clock controller that never answers keeps the request up. Each reset
+  // alone leaves it up, and both together drop it three clocks after the pin
+  // that completes the overlap is sampled low.
+  bit request_watch;
+  bit request_expected;
+
+  task automatic watch_request();
+    while (request_watch) begin
+      @(negedge clk);
+      if (request_watch && occ_capture_req !== request_expected) begin
+        mismatch($sformatf("occ_capture_req %b in cycle %0d, expected %b", occ_capture_req,
+                           clock_count, request_expected));
+      end
+    end
+  endtask
+
+  task automatic test_handshake_reset();
+    int active;
+    int stagger;
+    bit codec_first;
+    logic [31:0] status;
+
+    read_seed();
+    codec_first = (run_seed % 2) == 1;
+    stagger = $urandom_range(5, 0);
+    reset_all();
+    u_occ.latency = 5000;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    active = N_MIN < 15 ? 15 : N_MIN;
+    reg_write(REG_MODE0, mode0_value(active, 4));
+    reg_write(REG_MODE1, mode1_value(1, 2, 256, 1, 1'b0));
+    reg_write(REG_MODE2, 32'd64);
+    capture_stream(1'b1);
+    send_stream(1, 1'b1);
+    while (occ_capture_req !== 1'b1) @(posedge clk);
+    request_expected = 1'b1;
+    request_watch = 1'b1;
+    fork
+      watch_request();
+    join_none
+
+    // codec reset alone
+    rst_n <= 1'b0;
+    u_tester.hold_enable = 1'b0;
+    u_tester.abandon(1'b0);
+    repeat (12) @(posedge clk);
+    rst_n <= 1'b1;
+    while (u_tester.sending) @(posedge clk);
+    repeat (8) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    check_value("STATUS sequencer state after the codec reset alone", 3, 64'(status[5:4]));
+
+    // register reset alone
+    presetn <= 1'b0;
+    repeat (12) @(posedge clk);
+    presetn <= 1'b1;
+    repeat (8) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    check_value("STATUS sequencer state after the APB reset alone", 3, 64'(status[5:4]));
+
+    // both, overlapping after a stagger
+    $display("INFO %s: %0s falls first, the other pin %0d clocks later", test_name,
+             codec_first ? "rst_n" : "presetn", stagger);
+    if (codec_first) rst_n <= 1'b0;
+    else presetn <= 1'b0;
+    repeat (stagger) @(posedge clk);
+    rst_n   <= 1'b0;
+    presetn <= 1'b0;
+    repeat (3) @(posedge clk);
+    request_expected = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n   <= 1'b1;
+    presetn <= 1'b1;
+    repeat (12) @(posedge clk);
+    request_watch = 1'b0;
+    if (occ_capture_ack !== 1'b0) mismatch("occ_capture_ack high after both resets");
+    reg_read(REG_STATUS, status);
+    check_value("STATUS sequencer state after both resets", 0, 64'(status[5:4]));
+
+    // a normal stream follows
+    u_occ.latency = 0;
+    reg_write(REG_MODE0, mode0_value(active, 4));
+    reg_write(REG_MODE1, mode1_value(1, 2, 256, 1, 1'b0));
+    shift_log.delete();
+    u_tester.words.delete();
+    expected_shifts.delete();
+    expected_words.delete();
+    capture_stream(1'b1);
+    send_stream(1, 1'b0);
+    wait_quiet("stream after both resets");
+    predict_unload(u_chains.pattern - 1, 0, 1'b0);
+    check_shifts("stream after both resets");
+    check_words("stream after both resets");
+    check_value("captures", 1, 64'(u_occ.captures));
+    if (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0) mismatch("handshake left open");
+  endtask
+
+  // LOG_HEAD0 ARMING ACROSS A REGISTER RESET
+  task automatic test_log_arm_reset();
+    logic [31:0] data;
+    int count;
+
+    reset_all();
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    run_diag_stream("stream before the reset", 0, 1'b1);
+    if (expected_records.size() == 0) mismatch("stream before the reset predicts no record");
+    else expect_reg("LOG_HEAD0 before the reset", REG_LOG_HEAD0, HEAD0_MASK,
+                    expected_records[0][63:32]);
+    expected_records.delete();
+    presetn <= 1'b0;
+    repeat (8) @(posedge clk);
+    presetn <= 1'b1;
+    repeat (3) @(posedge clk);
+    expect_reg("LOG_STATUS after the APB reset", REG_LOG_STATUS, 32'h17F, 32'h0);
+
+    // records arrive after the reset
+    run_diag_stream("stream after the reset", 1, 1'b1);
+    count = expected_records.size();
+    if (count == 0) mismatch("stream after the reset predicts no record");
+    expect_reg("LOG_STATUS after the second stream", REG_LOG_STATUS, 32'h17F, 32'(count));
+    reg_read(REG_LOG_HEAD1, data);
+    check_value("LOG_HEAD1 armed only before the reset", 0, 64'(data));
+    expect_reg("LOG_STATUS after that LOG_HEAD1", REG_LOG_STATUS, 32'h17F, 32'(count));
+    drain_records("stream after the reset");
+  endtask
+
+  // MODES CAPTURED AROUND A REGISTER RESET
+  // The seed picks the open cycle: the last cycle before the reset, its first
+  // cycle, a later cycle in it, or the first cycle after it. Every mode field
+  // differs between the written and the reset values.
+  task automatic test_mode_apb_reset();
+    localparam int RESET_LENGTH = 12;
+    int choice;
+    int open_offset;
+    int active;
+    int channels;
+    int window;
+    int rise;
+    int gap;
+    bit written;
+    word_t slices[$];
+
+    read_seed();
+    choice = run_seed % 4;
+    reset_all();
+    u_occ.latency = 0;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+
+    // dictionary under the reset modes
+    stream_mode(NCH, 1, 8, 1'b0);
+    fill_dictionary(8);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    active = (M == 4) ? 9 : 100;
+    reg_write(REG_MODE0, mode0_value(active, 5));
+    reg_write(REG_MODE1, mode1_value(4, 3, 200, 2, 1'b1));
+    reg_write(REG_MODE2, 32'd100);
+
+    case (choice)
+      0: open_offset = 2;
+      1: open_offset = 3;
+      2: open_offset = 3 + $urandom_range(RESET_LENGTH - 1, 1);
+      default: open_offset = RESET_LENGTH + 3;
+    endcase
+    written = open_offset < 3;
+    $display("INFO %s: stream opens %0d cycles after the pin falls, %0s values", test_name,
+             open_offset, written ? "written" : "reset");
+
+    shift_log.delete();
+    u_tester.words.delete();
+    expected_shifts.delete();
+    expected_words.delete();
+    if (written) begin
+      stream_mode(active, 5, 3, 1'b1);
+      cw_pattern_start();
+      for (int k = 0; k < 5; k++) begin
+        int entry;
+        entry = $urandom_range(7, 0);
+        cw_hit(entry);
+        slices.push_back(dictionary[entry] & active_mask(active));
+      end
+      cw_capture();
+      predict_flush(slices, active_mask(active));
+      cw_end(1'b1);
+      foreach (expected_shifts[i]) expected_shifts[i] &= active_mask(active);
+      channels = 4;
+      window = 100;
+    end else begin
+      stream_mode(NCH, 1, 8, 1'b0);
+      cw_pattern_start();
+      cw_hit($urandom_range(7, 0));
+      cw_capture();
+      cw_end(1'b1);
+      channels = 16;
+      window = 64;
+    end
+
+    rise = -1;
+    gap = -1;
+    fork
+      begin
+        while (occ_capture_req !== 1'b1) @(negedge clk);
+        rise = int'(clock_count);
+        do @(negedge clk); while (chain_shift_en !== 1'b1);
+        gap = int'(clock_count) - rise;
+      end
+    join_none
+
+    // pin falls in cycle 0
+    for (int c = 0; c <= RESET_LENGTH + 3; c++) begin
+      if (c == 0) presetn <= 1'b0;
+      if (c == RESET_LENGTH) presetn <= 1'b1;
+      if (c == open_offset) send_stream(channels, 1'b0);
+      @(posedge clk);
+    end
+
+    wait_quiet("stream around the APB reset");
+    predict_unload(u_chains.pattern - 1, 0, 1'b0);
+    check_shifts("stream around the APB reset");
+    check_words("stream around the APB reset");
+    check_value("cycles from occ_capture_req to the first unload shift", 64'(window + 1), 64'(gap));
+    expect_reg("ERR after the stream", REG_ERR, 32'h7F, 32'h0);
+    expect_reg("LOG_STATUS after the stream", REG_LOG_STATUS, 32'h17F, 32'h0);
+  endtask
+
+  // CAPTURE AT THE EDGE OF A CODEC RESET
+  // At cadence 4 the capture begins four cycles after the third shift is on
+  // the pins. Round 0 makes that the last cycle before the reset, so the
+  // request rises in its first cycle. Round 1 drops the pin one cycle earlier,
+  // so the capture would begin in reset and no request is raised.
+  task automatic test_capture_edge(input int latency);
+    int active;
+    int captures;
+    int first_request;
+    logic [31:0] status;
+    bit error;
+
+    reset_all();
+    u_occ.latency = latency;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    active = NCH;
+    reg_write(REG_MODE0, mode0_value(active, 4));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 4, 1'b0));
+    reg_write(REG_MODE2, 32'd64);
+    stream_mode(active, 4, 8, 1'b0);
+    fill_dictionary(4);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    for (int round = 0; round < 2; round++) begin
+      string where;
+      where = $sformatf("round %0d", round);
+      captures = u_occ.captures;
+      shift_log.delete();
+      stream_mode(active, 4, 8, 1'b0);
+      cw_pattern_start();
+      for (int k = 0; k < 4; k++) cw_hit(k);
+      cw_capture();
+      cw_end(1'b1);
+      send_stream(16, 1'b1);
+      while (shift_log.size() < 3) @(posedge clk);
+      repeat (1 - round) @(posedge clk);
+      rst_n <= 1'b0;
+      first_request = -1;
+      for (int c = 0; c < 12; c++) begin
+        @(negedge clk);
+        if (occ_capture_req === 1'b1 && first_request < 0) first_request = c;
+        if (c == 3) u_tester.abandon(1'b0);
+      end
+      check_value({where, ": first cycle of occ_capture_req after the pin falls"},
+                  round == 0 ? 3 : 64'hFFFF_FFFF_FFFF_FFFF, 64'(first_request));
+      while (u_tester.sending) @(posedge clk);
+
+      // the next stream opens as the reset ends
+      shift_log.delete();
+      u_tester.words.delete();
+      expected_shifts.delete();
+      expected_words.delete();
+      stream_mode(active, 4, 8, 1'b0);
+      cw_pattern_start();
+      for (int k = 0; k < 4; k++) cw_hit((k + round + 1) % 4);
+      cw_capture();
+      cw_end(1'b1);
+      send_stream(16, 1'b0);
+      @(posedge clk);
+      rst_n <= 1'b1;
+      repeat (3) @(posedge clk);
+      if (round == 0 && latency >= 20) begin
+        if (occ_capture_req !== 1'b1 && occ_capture_ack !== 1'b1) begin
+          mismatch({where, ": handshake over inside the reset"});
+        end
+        u_apb.read(REG_STATUS, status, error);
+        if (error) mismatch({where, ": STATUS read after the codec reset: PSLVERR"});
+        check_value({where, ": STATUS sequencer state under the leftover handshake"}, 3,
+                    64'(status[5:4]));
+      end
+      wait_quiet({where, ", stream after the reset"});
+      predict_unload(u_chains.pattern - 1, 0, 1'b0);
+      check_shifts({where, ", stream after the reset"});
+      check_words({where, ", stream after the reset"});
+      check_value({where, ": captures"}, round == 0 ? 2 : 1, 64'(u_occ.captures - captures));
+      expect_reg({where, ": ERR"}, REG_ERR, 32'h7F, 32'h0);
+    end
+  endtask
+
   task automatic run_directed(input string name);
     if (name == "registers") test_registers();
     else if (name == "interrupt") test_interrupt();
@@ -1522,5 +2151,14 @@
     else if (name == "capture_reset_lat0") test_capture(1'b1, 0);
     else if (name == "capture_reset_lat1") test_capture(1'b1, 1);
     else if (name == "capture_reset_lat20") test_capture(1'b1, 20);
+    else if (name == "dict_write_reset") test_dict_write_reset();
+    else if (name == "overflow_apb_reset") test_overflow_apb_reset();
+    else if (name == "resume_pops") test_resume_pops();
+    else if (name == "handshake_reset") test_handshake_reset();
+    else if (name == "log_arm_reset") test_log_arm_reset();
+    else if (name == "mode_apb_reset") test_mode_apb_reset();
+    else if (name == "capture_edge_lat0") test_capture_edge(0);
+    else if (name == "capture_edge_lat1") test_capture_edge(1);
+    else if (name == "capture_edge_lat20") test_capture_edge(20);
     else mismatch($sformatf("unknown test %s", name));
   endtask
