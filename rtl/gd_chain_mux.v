@@ -1,0 +1,28 @@
+// Chain mux that gives the scan chains to the codec or to the logic BIST controller.
+module gd_chain_mux #(
+    parameter integer M = 9
+) (
+    input wire lb_chain_sel,
+    input wire lb_req_sel,
+
+    input wire [(1<<M)-2:0] codec_scan_in,
+    input wire              codec_shift_en,
+    input wire              codec_capture_req,
+    input wire [(1<<M)-2:0] lb_scan_in,
+    input wire              lb_shift_en,
+    input wire              lb_capture_req,
+
+    output wire [(1<<M)-2:0] chain_scan_in,
+    output wire              chain_shift_en,
+    output wire              occ_capture_req,
+
+    input  wire [(1<<M)-2:0] chain_scan_out,
+    output wire [(1<<M)-2:0] codec_scan_out,
+    output wire [(1<<M)-2:0] lb_scan_out,
+
+    input  wire occ_capture_ack,
+    output wire codec_capture_ack,
+    output wire lb_capture_ack
+);
+
+endmodule
