@@ -25,4 +25,15 @@ module gd_chain_mux #(
     output wire lb_capture_ack
 );
 
+  // TO THE CHAINS AND THE CLOCK CONTROLLER
+  assign chain_scan_in     = lb_chain_sel ? lb_scan_in : codec_scan_in;
+  assign chain_shift_en    = lb_chain_sel ? lb_shift_en : codec_shift_en;
+  assign occ_capture_req   = lb_req_sel ? lb_capture_req : codec_capture_req;
+
+  // FROM THE CHAINS AND THE CLOCK CONTROLLER
+  assign codec_scan_out    = chain_scan_out;
+  assign lb_scan_out       = chain_scan_out;
+  assign codec_capture_ack = occ_capture_ack;
+  assign lb_capture_ack    = occ_capture_ack;
+
 endmodule
