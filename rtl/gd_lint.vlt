@@ -20,3 +20,14 @@ lint_off -rule SYNCASYNCNET -file "*/gd_rst_sync.v" -match "*out_q*"
 // TOP LEVEL
 // The capture handshake reset has no consumer that must be gated one clock early.
 lint_off -rule PINCONNECTEMPTY -file "*/gd_codec.v" -match "*'rst_early_n'*"
+
+// LOGIC BIST CONTROLLER
+// Every unit includes the whole parameter file, and the PRPG and MISR units each use one of the two tables.
+lint_off -rule UNUSEDPARAM -file "*/gd_lb_params.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/gd_lb_tables.vh" -match "*"
+
+// The register map is word aligned, pprot is ignored, and neither the controller reset nor the
+// handshake reset has a consumer that must be gated one clock early.
+lint_off -rule UNUSEDSIGNAL -file "*/gd_lb_regs.v" -match "*'paddr'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/gd_lb_regs.v" -match "*'pprot'*"
+lint_off -rule PINCONNECTEMPTY -file "*/gd_lbist.v" -match "*'rst_early_n'*"

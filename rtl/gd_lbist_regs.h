@@ -1,0 +1,183 @@
+#ifndef GD_LBIST_REGS_H
+#define GD_LBIST_REGS_H
+
+/* REGISTER OFFSETS */
+#define GD_LBIST_ID_OFFSET          0x000u
+#define GD_LBIST_CTRL_OFFSET        0x004u
+#define GD_LBIST_CFG0_OFFSET        0x008u
+#define GD_LBIST_CFG1_OFFSET        0x00Cu
+#define GD_LBIST_STATUS_OFFSET      0x010u
+#define GD_LBIST_PATTERN_OFFSET     0x014u
+#define GD_LBIST_ERR_OFFSET         0x018u
+#define GD_LBIST_RESULT_OFFSET      0x01Cu
+#define GD_LBIST_FAILS_OFFSET       0x020u
+#define GD_LBIST_FIRST_SIG0_OFFSET  0x024u
+#define GD_LBIST_FIRST_SIG1_OFFSET  0x028u
+#define GD_LBIST_LAST_SIG0_OFFSET   0x02Cu
+#define GD_LBIST_LAST_SIG1_OFFSET   0x030u
+#define GD_LBIST_IRQ_STATUS_OFFSET  0x034u
+#define GD_LBIST_PROG_ADDR_OFFSET   0x040u
+#define GD_LBIST_PROG_CMD_OFFSET    0x044u
+#define GD_LBIST_PROG_DATA0_OFFSET  0x060u
+#define GD_LBIST_PROG_DATA_OFFSET(i)  (GD_LBIST_PROG_DATA0_OFFSET + 4u * (unsigned int)(i))
+#define GD_LBIST_PROG_DATA_WORDS    8u
+
+/* ID */
+#define GD_LBIST_ID_VERSION_SHIFT   0u
+#define GD_LBIST_ID_VERSION_MASK    0x000000FFu
+#define GD_LBIST_ID_M_SHIFT         8u
+#define GD_LBIST_ID_M_MASK          0x00000F00u
+#define GD_LBIST_ID_NCH_SHIFT       16u
+#define GD_LBIST_ID_NCH_MASK        0x01FF0000u
+#define GD_LBIST_VERSION            0x10u
+
+/* CTRL, start and abort read 0 */
+#define GD_LBIST_CTRL_START               0x00000001u
+#define GD_LBIST_CTRL_ABORT               0x00000002u
+#define GD_LBIST_CTRL_STOP_ON_FAIL        0x00000004u
+#define GD_LBIST_CTRL_DONE_IRQ_EN         0x00000100u
+#define GD_LBIST_CTRL_ERR_IRQ_EN_SHIFT    9u
+#define GD_LBIST_CTRL_ERR_IRQ_EN_MASK     0x00001E00u
+
+/* CFG0, refused while a run is active */
+#define GD_LBIST_CFG0_CHAINS_SHIFT     0u
+#define GD_LBIST_CFG0_CHAINS_MASK      0x000001FFu
+#define GD_LBIST_CFG0_LENGTH_M1_SHIFT  16u
+#define GD_LBIST_CFG0_LENGTH_M1_MASK   0x3FFF0000u
+
+/* CFG1, refused while a run is active */
+#define GD_LBIST_CFG1_CADENCE_M1_SHIFT  0u
+#define GD_LBIST_CFG1_CADENCE_M1_MASK   0x00000007u
+#define GD_LBIST_CFG1_START_ADDR_SHIFT  8u
+#define GD_LBIST_CFG1_START_ADDR_MASK   0x0000FF00u
+#define GD_LBIST_CFG1_WINDOW_SHIFT      16u
+#define GD_LBIST_CFG1_WINDOW_MASK       0x03FF0000u
+
+/* STATUS, refused while the controller is in reset */
+#define GD_LBIST_STATUS_BUSY         0x00000001u
+#define GD_LBIST_STATUS_STATE_SHIFT  1u
+#define GD_LBIST_STATUS_STATE_MASK   0x0000000Eu
+#define GD_LBIST_STATUS_PHASE_SHIFT  8u
+#define GD_LBIST_STATUS_PHASE_MASK   0x0000FF00u
+#define GD_LBIST_STATUS_REQ_SEL      0x00010000u
+
+#define GD_LBIST_STATE_IDLE     0u
+#define GD_LBIST_STATE_WAIT     1u
+#define GD_LBIST_STATE_FETCH    2u
+#define GD_LBIST_STATE_SHIFT    3u
+#define GD_LBIST_STATE_CAPTURE  4u
+#define GD_LBIST_STATE_FLUSH    5u
+#define GD_LBIST_STATE_COMPARE  6u
+#define GD_LBIST_STATE_STOP     7u
+
+/* PATTERN, refused while the controller is in reset */
+#define GD_LBIST_PATTERN_COUNT_SHIFT  0u
+#define GD_LBIST_PATTERN_COUNT_MASK   0x00FFFFFFu
+
+/* ERR, write one to clear */
+/* The same order is used by the run error flags, the enables in CTRL and IRQ_STATUS. */
+#define GD_LBIST_ERR_PROGRAM  0x00000001u
+#define GD_LBIST_ERR_TIMEOUT  0x00000002u
+#define GD_LBIST_ERR_CLOCK    0x00000004u
+#define GD_LBIST_ERR_ABORTED  0x00000008u
+#define GD_LBIST_ERR_MASK     0x0000000Fu
+
+/* RESULT */
+#define GD_LBIST_RESULT_STARTED        0x00000001u
+#define GD_LBIST_RESULT_DONE           0x00000002u
+#define GD_LBIST_RESULT_PASS           0x00000004u
+#define GD_LBIST_RESULT_ERR_SHIFT      4u
+#define GD_LBIST_RESULT_ERR_MASK       0x000000F0u
+#define GD_LBIST_RESULT_PHASES_SHIFT   16u
+#define GD_LBIST_RESULT_PHASES_MASK    0x01FF0000u
+
+/* FAILS */
+#define GD_LBIST_FAILS_COUNT_SHIFT  0u
+#define GD_LBIST_FAILS_COUNT_MASK   0x000001FFu
+#define GD_LBIST_FAILS_FIRST_SHIFT  16u
+#define GD_LBIST_FAILS_FIRST_MASK   0x00FF0000u
+
+/* IRQ_STATUS */
+#define GD_LBIST_IRQ_DONE       0x00000001u
+#define GD_LBIST_IRQ_ERR_SHIFT  1u
+#define GD_LBIST_IRQ_ERR_MASK   0x0000001Eu
+
+/* PROG_ADDR */
+#define GD_LBIST_PROG_ADDR_SHIFT  0u
+#define GD_LBIST_PROG_ADDR_MASK   0x000000FFu
+
+/* PROG_CMD, write only, reads 0 */
+#define GD_LBIST_PROG_CMD_WRITE      0x00000001u
+#define GD_LBIST_PROG_CMD_READ       0x00000002u
+#define GD_LBIST_PROG_CMD_INCREMENT  0x00000004u
+
+/* RESET VALUES */
+#define GD_LBIST_CTRL_RESET        0x00000000u
+#define GD_LBIST_CFG1_RESET        0x00400000u
+#define GD_LBIST_ERR_RESET         0x00000000u
+#define GD_LBIST_RESULT_RESET      0x00000000u
+#define GD_LBIST_FAILS_RESET       0x00000000u
+#define GD_LBIST_SIG_RESET         0x00000000u
+#define GD_LBIST_PROG_ADDR_RESET   0x00000000u
+#define GD_LBIST_PROG_DATA_RESET   0x00000000u
+
+/* FULL BUILD, M = 9 */
+#define GD_LBIST_M9_ID           0x01FF0910u
+#define GD_LBIST_M9_CFG0_RESET   0x000001FFu
+#define GD_LBIST_M9_NCH          511u
+#define GD_LBIST_M9_CHAINS_MIN   32u
+#define GD_LBIST_M9_CHAINS_MAX   511u
+
+/* REDUCED BUILD, M = 4 */
+#define GD_LBIST_M4_ID           0x000F0410u
+#define GD_LBIST_M4_CFG0_RESET   0x0000000Fu
+#define GD_LBIST_M4_NCH          15u
+#define GD_LBIST_M4_CHAINS_MIN   1u
+#define GD_LBIST_M4_CHAINS_MAX   15u
+
+/* LIMITS OF BOTH BUILDS */
+#define GD_LBIST_LENGTH_MIN    1u
+#define GD_LBIST_LENGTH_MAX    8192u
+#define GD_LBIST_CADENCE_MIN   1u
+#define GD_LBIST_CADENCE_MAX   8u
+#define GD_LBIST_WINDOW_MIN    16u
+#define GD_LBIST_WINDOW_MAX    1023u
+#define GD_LBIST_CLOCK_LIMIT   4096u
+#define GD_LBIST_PROG_WORDS    256u
+#define GD_LBIST_PHASES_MAX    256u
+
+/* PROGRAM RECORDS */
+/* Header bits, and cell entry e at bits [23e + 22 : 23e] of the cell word */
+#define GD_LBIST_HDR_SEED_LSB        0u
+#define GD_LBIST_HDR_GOLDEN_LSB      64u
+#define GD_LBIST_HDR_COUNT_M1_LSB    128u
+#define GD_LBIST_HDR_COUNT_M1_BITS   24u
+#define GD_LBIST_HDR_NEW_WEIGHTS     152u
+#define GD_LBIST_HDR_NEW_MASK        153u
+#define GD_LBIST_HDR_NEW_CELLS       154u
+#define GD_LBIST_HDR_LAST            155u
+#define GD_LBIST_REC_WEIGHT_WORDS    6u
+#define GD_LBIST_REC_MASK_WORDS      2u
+#define GD_LBIST_REC_CELL_WORDS      1u
+#define GD_LBIST_WEIGHT_BITS         3u
+#define GD_LBIST_CELL_ENTRIES        8u
+#define GD_LBIST_CELL_BITS           23u
+#define GD_LBIST_CELL_CYCLE_LSB      0u
+#define GD_LBIST_CELL_CHAIN_LSB      13u
+#define GD_LBIST_CELL_VALID          22u
+
+#define GD_LBIST_WEIGHT_HALF                0u
+#define GD_LBIST_WEIGHT_QUARTER             1u
+#define GD_LBIST_WEIGHT_THREE_QUARTERS      2u
+#define GD_LBIST_WEIGHT_EIGHTH              3u
+#define GD_LBIST_WEIGHT_SEVEN_EIGHTHS       4u
+#define GD_LBIST_WEIGHT_SIXTEENTH           5u
+#define GD_LBIST_WEIGHT_FIFTEEN_SIXTEENTHS  6u
+
+/* FIELD HELPERS */
+#define GD_LBIST_FIELD_GET(word, field) \
+  (((word) & GD_LBIST_##field##_MASK) >> GD_LBIST_##field##_SHIFT)
+#define GD_LBIST_FIELD_SET(field, value) \
+  (((unsigned int)(value) << GD_LBIST_##field##_SHIFT) & GD_LBIST_##field##_MASK)
+
+#endif
