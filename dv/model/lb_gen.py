@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model import lbist  # noqa: E402
+
+WATCHDOG_MARGIN = 2000
+
+
+def setup_values(case, result):
+    config = case.config
+    watchdog = case.watchdog if case.watchdog is not None else result.end + WATCHDOG_MARGIN
+    return [
+        config.n,
+        config.length,
+        config.cadence,
+        config.window,
+        config.start_address,
+        int(config.stop_on_fail),
+        config.occ_mode,
+        config.latency,
+        watchdog,
+        0 if case.expect == "exact" else 1,
+        config.abort_cycle,
+        case.seed & 0xFFFFFFFF,
+        case.load_count,
+        case.ctrl,
+    ]
+
+
+def fault_lines(case):
+    lines = []
+    for item in case.fault_items:
+        value = lbist.FAULT_CODES[item["kind"]] << 60 | item["chain"]
+        if item["kind"] == "x_cell":
+            value |= item["cycle"] << 9
+        lines.append(f"{value:016x}")
+    lines.append(f"{0:016x}")
+    return lines
+
+
+def write_lines(path, lines):
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+        handle.write("\n")
+
+
+def write_case(case, result, folder):
+    os.makedirs(folder, exist_ok=True)
+    registers = result.registers()
+
+    write_lines(os.path.join(folder, "setup.hex"), [f"{value:08x}" for value in setup_values(case, result)])
+    write_lines(os.path.join(folder, "program.hex"), [f"{word:064x}" for word in case.memory])
+    write_lines(os.path.join(folder, "faults.hex"), fault_lines(case))
+    write_lines(os.path.join(folder, "shifts.hex"), [f"{cycle:08x}{row:0128x}" for cycle, row in result.shifts])
+    write_lines(os.path.join(folder, "requests.hex"), [f"{cycle:08x}" for cycle in result.requests])
+
+    values = [result.end] + [registers[name] for name in
+                             ("RESULT", "FAILS", "FIRST_SIG0", "FIRST_SIG1", "LAST_SIG0", "LAST_SIG1", "ERR")]
+    values += [len(result.shifts), len(result.requests)]
+    write_lines(os.path.join(folder, "result.hex"), [f"{value:08x}" for value in values])
+
+
+def summary(case, result):
+    registers = result.registers()
+    errors = ",".join(lbist.ERR_NAMES[e] for e in sorted(result.errors)) or "none"
+    verdict = "pass" if result.passed else f"fail in {result.failing} (first {result.first_fail})"
+    return (f"{case.name}: {result.end} cycles, {len(result.shifts)} shifts, {len(result.requests)} captures, "
+            f"{result.phases_run} phases, {verdict}, errors {errors}, ends in {result.end_state}, "
+            f"RESULT {registers['RESULT']:08x}")
+
+
+def generate(path, parent):
+    name = os.path.splitext(os.path.basename(path))[0]
+    try:
+        case = lbist.load_case(path)
+        result = case.run()
+        problems = case.verify(result)
+        if problems:
+            return False, f"{case.name or name}: FAIL {'; '.join(problems)}"
+        write_case(case, result, os.path.join(parent, case.name))
+        return True, summary(case, result)
+    except (lbist.ModelError, KeyError, ValueError, TypeError) as error:
+        return False, f"{name}: FAIL {error}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="GD logic BIST case writer")
+    parser.add_argument("cases", nargs="+")
+    parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("-q", "--quiet", action="store_true", help="no timing on each line")
+    args = parser.parse_args()
+
+    failures = 0
+    for path in args.cases:
+        started = time.time()
+        ok, line = generate(path, args.output)
+        failures += not ok
+        if ok and not args.quiet:
+            line += f" ({time.time() - started:.1f} s)"
+        print(line, flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

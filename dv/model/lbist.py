@@ -1,0 +1,960 @@
+import json
+import os
+import random
+import re
+from collections import deque
+
+# BUILD AND SPECIFICATION CONSTANTS
+POLY_LOW = 0x1B  # x^64 + x^4 + x^3 + x + 1
+MASK64 = (1 << 64) - 1
+WORD_BITS = 256
+WORD_MASK = (1 << WORD_BITS) - 1
+MEMORY_WORDS = 256
+LIMIT = 4096
+SINCE_MAX = 8
+WEIGHT_WORDS = 6
+MASK_WORDS = 2
+CELL_WORDS = 1
+CELLS = 8
+CELL_BITS = 23
+DRAIN = 4  # last flush decision to compare
+
+HDR_GOLDEN = 64
+HDR_COUNT = 128
+HDR_NEW_WEIGHTS = 152
+HDR_NEW_MASK = 153
+HDR_NEW_CELLS = 154
+HDR_LAST = 155
+
+ERR_PROGRAM = 0
+ERR_TIMEOUT = 1
+ERR_CLOCK = 2
+ERR_ABORTED = 3
+ERR_NAMES = {ERR_PROGRAM: "program", ERR_TIMEOUT: "timeout", ERR_CLOCK: "clock", ERR_ABORTED: "aborted"}
+
+OCC_ANSWER = 0
+OCC_SILENT = 1
+OCC_STUCK_HIGH = 2
+
+FAULT_CODES = {"x_chain": 1, "stuck0": 2, "stuck1": 3, "x_cell": 5}
+
+TABLE_FILE = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))),
+                          "rtl", "include", "gd_lb_tables.vh")
+
+
+class ModelError(Exception):
+    """A case the model refuses, or one whose outcome it cannot predict."""
+
+
+def chains_of(m):
+    return (1 << m) - 1
+
+
+def legal_n(m):
+    return (1, 15) if m == 4 else (32, chains_of(m))
+
+
+# TABLES
+def _table_fields(text, name):
+    body = re.search(r"localparam\s*\[(\d+):0\]\s*" + name + r"\s*=\s*\{(.*?)\};", text, re.S)
+    if not body:
+        raise ModelError(f"{name} not found in the table file")
+    width = int(body.group(1)) + 1
+    value = 0
+    total = 0
+    for size, digits in re.findall(r"(\d+)'h([0-9a-fA-F_]+)", body.group(2)):
+        value = (value << int(size)) | int(digits.replace("_", ""), 16)
+        total += int(size)
+    if total != width:
+        raise ModelError(f"{name} has {total} bits, declared {width}")
+    return value
+
+
+class Tables:
+    def __init__(self, path=TABLE_FILE):
+        with open(path) as handle:
+            text = handle.read()
+        taps = _table_fields(text, "LB_PS_TAPS")
+        columns = _table_fields(text, "LB_COL_TAPS")
+        self.chains = 511
+
+        # taps[j][i] lists the three PRPG stages of output i of chain j
+        self.taps = [[[(taps >> (72 * j + 18 * i + 6 * t)) & 63 for t in range(3)] for i in range(4)]
+                     for j in range(self.chains)]
+        self.column_bits = [[(columns >> (18 * j + 6 * t)) & 63 for t in range(3)] for j in range(self.chains)]
+
+    def output_mask(self, chain, output):
+        mask = 0
+        for stage in self.taps[chain][output]:
+            mask ^= 1 << stage
+        return mask
+
+    def column(self, chain):
+        value = 0
+        for bit in self.column_bits[chain]:
+            value ^= 1 << bit
+        return value
+
+
+_TABLES = None
+
+
+def tables():
+    global _TABLES
+    if _TABLES is None:
+        _TABLES = Tables()
+    return _TABLES
+
+
+# LFSR STEP
+def lfsr_step(value):
+    top = value >> 63
+    return ((value << 1) & MASK64) ^ (POLY_LOW if top else 0)
+
+
+def misr_step(signature, word):
+    return lfsr_step(signature) ^ word
+
+
+def parity(value):
+    return value.bit_count() & 1
+
+
+# PHASE SHIFTER AND WEIGHTS
+class PhaseShifter:
+    """Bit-sliced: every output is a row with one bit per chain."""
+
+    def __init__(self, table, chains):
+        self.chains = chains
+
+        # slices[i][b]: chains whose output i reads PRPG stage b
+        self.slices = [[0] * 64 for _ in range(4)]
+        for j in range(chains):
+            for i in range(4):
+                mask = table.output_mask(j, i)
+                for b in range(64):
+                    if (mask >> b) & 1:
+                        self.slices[i][b] |= 1 << j
+
+    def outputs(self, state):
+        rows = [0, 0, 0, 0]
+        b = 0
+        while state:
+            if state & 1:
+                for i in range(4):
+                    rows[i] ^= self.slices[i][b]
+            state >>= 1
+            b += 1
+        return rows
+
+
+def weighted(code, p):
+    p0, p1, p2, p3 = p
+    if code in (0, 7):
+        return p0
+    if code == 1:
+        return p0 & p1
+    if code == 2:
+        return p0 | p1
+    if code == 3:
+        return p0 & p1 & p2
+    if code == 4:
+        return p0 | p1 | p2
+    if code == 5:
+        return p0 & p1 & p2 & p3
+    return p0 | p1 | p2 | p3
+
+
+class Settings:
+    """Weights, mask and cells held by the controller from phase to phase."""
+
+    def __init__(self, chains):
+        self.chains = chains
+        self.codes = [0] * chains
+        self.mask = 0
+        self.cells = []
+
+    def copy(self):
+        other = Settings(self.chains)
+        other.codes = list(self.codes)
+        other.mask = self.mask
+        other.cells = list(self.cells)
+        return other
+
+    def code_groups(self):
+        groups = [0] * 8
+        for j, code in enumerate(self.codes):
+            groups[code] |= 1 << j
+        return groups
+
+
+def chain_inputs(shifter, groups, state, active):
+    p = shifter.outputs(state)
+    row = 0
+    for code in range(8):
+        if groups[code]:
+            row |= groups[code] & weighted(code, p)
+    return row & active
+
+
+# CIRCUIT UNDER TEST
+class Faults:
+    def __init__(self, items=()):
+        self.x_chains = 0
+        self.stuck0 = 0
+        self.stuck1 = 0
+        self.x_cells = {}  # unload cycle -> chains
+        for item in items:
+            kind = item["kind"]
+            bit = 1 << item["chain"]
+            if kind == "x_chain":
+                self.x_chains |= bit
+            elif kind == "stuck0":
+                self.stuck0 |= bit
+            elif kind == "stuck1":
+                self.stuck1 |= bit
+            elif kind == "x_cell":
+                cycle = item["cycle"]
+                self.x_cells[cycle] = self.x_cells.get(cycle, 0) | bit
+            else:
+                raise ModelError(f"unknown fault kind {kind}")
+
+
+class Chains:
+    """Row k holds, for every chain, the bit that leaves at unload cycle k."""
+
+    def __init__(self, chains, n, length, faults=None):
+        self.all = (1 << chains) - 1
+        self.active = (1 << n) - 1
+        self.n = n
+        self.length = length
+        self.faults = faults or Faults()
+        self.rows = deque([0] * length)
+        self.since_capture = None
+        self.response = [0] * 7
+        for r in range(7):
+            for j in range(n):
+                if (5 * j + 3 * r) % 7 == 0:
+                    self.response[r] |= 1 << j
+
+    def rotate(self, row, amount):
+        # bit j takes bit (j + amount) mod n
+        amount %= self.n
+        if amount == 0:
+            return row
+        return ((row >> amount) | (row << (self.n - amount))) & self.active
+
+    def capture(self):
+        captured = deque()
+        for k, row in enumerate(self.rows):
+            row &= self.active
+            captured.append(row ^ self.rotate(row, 1) ^ self.rotate(row, 3) ^ self.response[k % 7])
+        self.rows = captured
+        self.since_capture = 0
+
+    def shift(self, scan_in):
+        """Returns the tail values and the chains whose tail is unknown."""
+        tail = self.rows.popleft()
+        self.rows.append(scan_in)
+        unknown = self.faults.x_chains | (self.all & ~self.active)
+        if self.since_capture is not None:
+            unknown |= self.faults.x_cells.get(self.since_capture, 0)
+            self.since_capture += 1
+        tail = (tail & ~self.faults.stuck0) | self.faults.stuck1
+        unknown &= ~(self.faults.stuck0 | self.faults.stuck1)
+        return tail & ~unknown & self.all, unknown
+
+
+# MASK AND COMPACTOR
+class Compactor:
+    def __init__(self, table, chains):
+        # feeds[b]: chains whose column has bit b
+        self.feeds = [0] * 64
+        for j in range(chains):
+            column = table.column(j)
+            for b in range(64):
+                if (column >> b) & 1:
+                    self.feeds[b] |= 1 << j
+
+    def word(self, row):
+        value = 0
+        for b in range(64):
+            if (row & self.feeds[b]).bit_count() & 1:
+                value |= 1 << b
+        return value
+
+
+def masked_chains(settings, n, length, unload_cycle, all_chains):
+    masked = (all_chains & ~((1 << n) - 1)) | settings.mask
+    for chain, cycle in settings.cells:
+        if cycle == unload_cycle and chain < n and cycle < length:
+            masked |= 1 << chain
+    return masked
+
+
+# DATA PATH OF ONE PHASE
+class PhaseData:
+    """PRPG, chains, mask, compactor and MISR of the phase being run."""
+
+    def __init__(self, build, n, length, settings, seed, chains):
+        self.build = build
+        self.n = n
+        self.length = length
+        self.settings = settings
+        self.groups = settings.code_groups()
+        self.state = seed
+        self.chains = chains
+        self.all = (1 << build.chains) - 1
+        self.signature = 0
+        self.unknown = False
+        self.unload_cycle = 0
+
+    def scan_in(self):
+        return chain_inputs(self.build.shifter, self.groups, self.state, (1 << self.n) - 1)
+
+    def shift(self, load, unload):
+        """One shift, returns the chain inputs driven."""
+        row = self.scan_in() if load else 0
+        tail, unknown = self.chains.shift(row)
+        if load:
+            self.state = lfsr_step(self.state)
+        # The word enters the MISR at once. Its three-clock delay only matters to the compare,
+        # which comes after the last word.
+        if unload:
+            masked = masked_chains(self.settings, self.n, self.length, self.unload_cycle, self.all)
+            if unknown & ~masked:
+                self.unknown = True
+            self.signature = misr_step(self.signature, self.build.compactor.word(tail & ~masked))
+            self.unload_cycle = (self.unload_cycle + 1) % self.length
+        return row
+
+
+class Build:
+    def __init__(self, m, table=None):
+        table = table or tables()
+        self.m = m
+        self.chains = chains_of(m)
+        self.shifter = PhaseShifter(table, self.chains)
+        self.compactor = Compactor(table, self.chains)
+
+
+_BUILDS = {}
+
+
+def build_of(m):
+    if m not in _BUILDS:
+        _BUILDS[m] = Build(m)
+    return _BUILDS[m]
+
+
+def phase_signature(build, n, length, settings, seed, patterns, faults=None):
+    """Signature of one phase without a clock, or None if an X reaches the MISR."""
+    data = PhaseData(build, n, length, settings, seed, Chains(build.chains, n, length, faults))
+    for _ in range(length):
+        data.shift(load=True, unload=False)
+    data.chains.capture()
+    for _ in range(1, patterns):
+        for _ in range(length):
+            data.shift(load=True, unload=True)
+        data.chains.capture()
+    for _ in range(length):
+        data.shift(load=False, unload=True)
+    return None if data.unknown else data.signature
+
+
+# PROGRAM WORDS
+def header_word(seed, golden, patterns, new_weights, new_mask, new_cells, last):
+    word = seed & MASK64
+    word |= (golden & MASK64) << HDR_GOLDEN
+    word |= (patterns - 1) << HDR_COUNT
+    word |= int(new_weights) << HDR_NEW_WEIGHTS
+    word |= int(new_mask) << HDR_NEW_MASK
+    word |= int(new_cells) << HDR_NEW_CELLS
+    word |= int(last) << HDR_LAST
+    return word
+
+
+def split_words(vector, count):
+    return [(vector >> (WORD_BITS * i)) & WORD_MASK for i in range(count)]
+
+
+def weight_words(codes):
+    vector = 0
+    for j, code in enumerate(codes):
+        vector |= code << (3 * j)
+    return split_words(vector, WEIGHT_WORDS)
+
+
+def mask_words(mask):
+    return split_words(mask, MASK_WORDS)
+
+
+def cell_word(cells):
+    word = 0
+    for e, (chain, cycle) in enumerate(cells):
+        entry = (1 << 22) | (chain << 13) | cycle
+        word |= entry << (CELL_BITS * e)
+    return word
+
+
+def record_words(seed, golden, patterns, codes=None, mask=None, cells=None, last=False):
+    words = [header_word(seed, golden, patterns, codes is not None, mask is not None, cells is not None, last)]
+    if codes is not None:
+        words += weight_words(codes)
+    if mask is not None:
+        words += mask_words(mask)
+    if cells is not None:
+        words.append(cell_word(cells))
+    return words
+
+
+def decode_header(word):
+    return {
+        "seed": word & MASK64,
+        "golden": (word >> HDR_GOLDEN) & MASK64,
+        "patterns": ((word >> HDR_COUNT) & 0xFFFFFF) + 1,
+        "new_weights": (word >> HDR_NEW_WEIGHTS) & 1,
+        "new_mask": (word >> HDR_NEW_MASK) & 1,
+        "new_cells": (word >> HDR_NEW_CELLS) & 1,
+        "last": (word >> HDR_LAST) & 1,
+    }
+
+
+def apply_words(settings, header, words):
+    """Settings after the optional words of one record, in record order."""
+    settings = settings.copy()
+    position = 0
+    if header["new_weights"]:
+        vector = 0
+        for i in range(WEIGHT_WORDS):
+            vector |= words[position + i] << (WORD_BITS * i)
+        position += WEIGHT_WORDS
+        settings.codes = [(vector >> (3 * j)) & 7 for j in range(settings.chains)]
+    if header["new_mask"]:
+        vector = 0
+        for i in range(MASK_WORDS):
+            vector |= words[position + i] << (WORD_BITS * i)
+        position += MASK_WORDS
+        settings.mask = vector & ((1 << settings.chains) - 1)
+    if header["new_cells"]:
+        word = words[position]
+        settings.cells = []
+        for e in range(CELLS):
+            entry = (word >> (CELL_BITS * e)) & ((1 << CELL_BITS) - 1)
+            if entry >> 22:
+                settings.cells.append(((entry >> 13) & 0x1FF, entry & 0x1FFF))
+    return settings
+
+
+def optional_words(header):
+    return WEIGHT_WORDS * header["new_weights"] + MASK_WORDS * header["new_mask"] + CELL_WORDS * header["new_cells"]
+
+
+# CLOCK CONTROLLER AND HANDSHAKE
+class Handshake:
+    """The controller's request and synchronizer with the testbench's clock-controller model.
+
+    Attributes hold the values of the current cycle, and advance() moves to the next one.
+    """
+
+    def __init__(self, mode, latency, on_capture=None):
+        self.mode = mode
+        self.latency = latency
+        self.on_capture = on_capture
+        high = 1 if mode == OCC_STUCK_HIGH else 0
+        self.ack = high
+        self.ack_past = [high, high]  # one and two cycles ago
+        self.req = 0
+        self.release = 0
+        self.countdown = None  # cycles until the clock controller raises ack
+        self.begin = False
+
+    def ack_sync(self):
+        return self.ack_past[1]
+
+    def busy(self):
+        return bool(self.req or self.release or self.ack_sync())
+
+    def completes(self):
+        return bool(self.release and not self.ack_sync())
+
+    def advance(self):
+        req, release, ack = self.req, self.release, self.ack
+        sync = self.ack_sync()
+
+        # controller side
+        next_req, next_release = req, release
+        if self.begin:
+            next_req = 1
+        if req and sync:
+            next_req = 0
+            next_release = 1
+        if release and not sync:
+            next_release = 0
+        self.begin = False
+
+        # clock controller
+        next_ack = ack
+        if self.mode == OCC_ANSWER:
+            if self.countdown is not None:
+                self.countdown -= 1
+                if self.countdown == 0:
+                    self.countdown = None
+                    next_ack = 1
+            elif not ack and req:
+                if self.latency == 0:
+                    next_ack = 1
+                else:
+                    self.countdown = self.latency
+            if ack and not req:
+                next_ack = 0
+
+        self.ack_past = [ack, self.ack_past[0]]
+        self.req, self.release, self.ack = next_req, next_release, next_ack
+        if next_ack and not ack and self.on_capture:
+            self.on_capture()
+
+
+# SEQUENCER
+WAIT, FETCH, SHIFT, CAPTURE, FLUSH, COMPARE = "wait", "fetch", "shift", "capture", "flush", "compare"
+
+
+class RunEnd(Exception):
+    pass
+
+
+class Config:
+    def __init__(self, m=9, n=None, length=1, cadence=1, window=64, start_address=0, stop_on_fail=False,
+                 occ_mode=OCC_ANSWER, latency=0, abort_cycle=0):
+        self.m = m
+        self.n = chains_of(m) if n is None else n
+        self.length = length
+        self.cadence = cadence
+        self.window = window
+        self.start_address = start_address
+        self.stop_on_fail = stop_on_fail
+        self.occ_mode = occ_mode
+        self.latency = latency
+        self.abort_cycle = abort_cycle
+
+    def check(self):
+        low, high = legal_n(self.m)
+        problems = []
+        if self.m not in (4, 9):
+            problems.append(f"m {self.m}")
+        if not low <= self.n <= high:
+            problems.append(f"n {self.n} outside {low} to {high}")
+        if not 1 <= self.length <= 8192:
+            problems.append(f"l {self.length}")
+        if not 1 <= self.cadence <= 8:
+            problems.append(f"cadence {self.cadence}")
+        if not 16 <= self.window <= 1023:
+            problems.append(f"window {self.window}")
+        if not 0 <= self.start_address <= 255:
+            problems.append(f"start address {self.start_address}")
+        if self.occ_mode not in (0, 1, 2) or self.latency < 0:
+            problems.append("clock controller")
+        if self.abort_cycle and self.abort_cycle < 2:
+            problems.append("abort_cycle must be 0 or at least 2, after the start transfer")
+        if problems:
+            raise ModelError(", ".join(problems))
+
+
+class Result:
+    def __init__(self):
+        self.shifts = []  # (cycle of lb_shift_en, lb_scan_in)
+        self.requests = []  # cycle in which lb_capture_req rises
+        self.end = None
+        self.end_state = None
+        self.errors = set()
+        self.phases_run = 0
+        self.failing = 0
+        self.first_fail = 0
+        self.first_signature = 0
+        self.last_signature = 0
+        self.passed = False
+        self.unknown_phases = []  # phases compared with an unmasked X
+        self.signatures = []  # per compared phase, None when unknown
+        self.pattern_starts = []  # first shift decision of every pattern
+        self.fetches = []  # header read cycles
+        self.captures = []  # (begin, complete) cycles
+        self.compares = []
+
+    def registers(self):
+        flags = 0
+        for bit in self.errors:
+            flags |= 1 << bit
+        result = 1 | (1 << 1) | (int(self.passed) << 2) | (flags << 4) | (self.phases_run << 16)
+        fails = self.failing | (self.first_fail << 16)
+        return {
+            "RESULT": result,
+            "FAILS": fails,
+            "FIRST_SIG0": self.first_signature & 0xFFFFFFFF,
+            "FIRST_SIG1": self.first_signature >> 32,
+            "LAST_SIG0": self.last_signature & 0xFFFFFFFF,
+            "LAST_SIG1": self.last_signature >> 32,
+            "ERR": flags,
+        }
+
+
+class Controller:
+    """Cycle-by-cycle run of gd_lbist from the start accepted in cycle 0."""
+
+    def __init__(self, config, memory, faults=None, build=None):
+        config.check()
+        self.config = config
+        self.memory = list(memory) + [0] * (MEMORY_WORDS - len(memory))
+        self.build = build or build_of(config.m)
+        self.faults = faults or Faults()
+        self.chains = Chains(self.build.chains, config.n, config.length, self.faults)
+        self.handshake = Handshake(config.occ_mode, config.latency, self.chains.capture)
+        self.abort_from = config.abort_cycle + 1 if config.abort_cycle else None
+        self.result = Result()
+        self.cycle = 1
+        self.state = WAIT
+        self.last_decision = -SINCE_MAX
+        self.earliest = 0
+        self.settings = Settings(self.build.chains)
+        self.data = None
+        self.header = None
+        self.last_flag = 0
+
+    # cycle helpers
+    def advance(self):
+        self.handshake.advance()
+        self.cycle += 1
+
+    def aborting(self):
+        return self.abort_from is not None and self.cycle >= self.abort_from
+
+    def end(self, *errors):
+        self.result.errors.update(errors)
+        self.result.end = self.cycle
+        self.result.end_state = self.state
+        raise RunEnd()
+
+    def check_cycle(self, *errors, ending=False):
+        """Ends the run in this cycle for the given reasons, or for a pending abort."""
+        errors = set(errors)
+        if self.aborting():
+            # A pending abort stops the read, so a zero seed or word 256 is not seen.
+            errors.discard(ERR_PROGRAM)
+            errors.add(ERR_ABORTED)
+        if errors or ending:
+            self.end(*errors)
+
+    def read(self, address, *errors):
+        errors = set(errors)
+        if address >= MEMORY_WORDS:
+            errors.add(ERR_PROGRAM)
+        self.check_cycle(*errors)
+        return self.memory[address]
+
+    # run
+    def run(self):
+        try:
+            self.start_wait()
+            address = self.config.start_address
+            phase = 0
+            while True:
+                address = self.fetch(address)
+                self.run_phase(phase)
+                phase += 1
+        except RunEnd:
+            pass
+        result = self.result
+        result.passed = (result.end_state == COMPARE and self.last_flag and result.failing == 0
+                         and not result.errors)
+        return result
+
+    def start_wait(self):
+        self.state = WAIT
+        while True:
+            self.check_cycle(*([ERR_CLOCK] if self.cycle == 1 + LIMIT else []))
+            if not self.handshake.busy():
+                return
+            self.advance()
+
+    def fetch(self, address):
+        self.state = FETCH
+        first = self.cycle
+        self.result.fetches.append(first)
+        header = decode_header(self.read(address))
+        self.advance()
+
+        count = optional_words(header)
+        words = []
+        seen_zero = [ERR_PROGRAM] if header["seed"] == 0 else []
+        if count == 0:
+            self.check_cycle(*seen_zero)
+        for i in range(1, count + 1):
+            words.append(self.read(address + i, *(seen_zero if i == 1 else [])))
+            self.advance()
+
+        self.header = header
+        self.last_flag = header["last"]
+        self.settings = apply_words(self.settings, header, words)
+        self.earliest = first + count + 2
+        return address + 1 + count
+
+    def wait_shift(self):
+        while self.cycle < self.earliest or self.cycle - self.last_decision < self.config.cadence:
+            self.check_cycle()
+            self.advance()
+        self.check_cycle()
+
+    def shift(self, load, unload):
+        self.wait_shift()
+        row = self.data.shift(load, unload)
+        self.result.shifts.append((self.cycle + 1, row))
+        self.last_decision = self.cycle
+        self.advance()
+
+    def capture(self, point):
+        window = self.config.window
+        while self.cycle < point:
+            self.check_cycle()
+            self.advance()
+
+        self.state = CAPTURE
+        while True:
+            self.check_cycle(*([ERR_CLOCK] if self.cycle == point + LIMIT else []))
+            if not self.handshake.busy():
+                break
+            self.advance()
+        begin = self.cycle
+        self.handshake.begin = True
+        self.result.requests.append(begin + 1)
+        self.advance()
+
+        # in progress: an abort waits for the handshake
+        while True:
+            if self.cycle == begin + window + 1:
+                self.result.errors.add(ERR_TIMEOUT)
+            if self.cycle == point + LIMIT:
+                self.check_cycle(ERR_CLOCK)
+            if self.handshake.completes():
+                self.check_cycle()
+                break
+            self.advance()
+        complete = self.cycle
+        self.result.captures.append((begin, complete))
+        self.earliest = begin + window + 1 if complete <= begin + window else complete + 1
+        self.advance()
+
+    def run_phase(self, phase):
+        config = self.config
+        header = self.header
+        length = config.length
+        self.data = PhaseData(self.build, config.n, length, self.settings, header["seed"], self.chains)
+
+        self.state = SHIFT
+        for pattern in range(header["patterns"]):
+            for k in range(length):
+                self.wait_shift()
+                if k == 0:
+                    self.result.pattern_starts.append(self.cycle)
+                self.shift(load=True, unload=pattern > 0)
+            self.capture(self.last_decision + config.cadence)
+            self.state = SHIFT
+
+        self.state = FLUSH
+        for k in range(length):
+            self.shift(load=False, unload=True)
+
+        self.state = COMPARE
+        compare = self.last_decision + DRAIN
+        while self.cycle < compare:
+            self.check_cycle()
+            self.advance()
+        self.compare(phase)
+
+    def compare(self, phase):
+        result = self.result
+        data = self.data
+        signature = None if data.unknown else data.signature
+        result.phases_run += 1
+        result.compares.append(self.cycle)
+        result.signatures.append(signature)
+        if signature is None:
+            result.unknown_phases.append(phase)
+
+        # An unknown signature is counted as failing. It matches the golden one with chance 2^-64.
+        failed = signature is None or signature != self.header["golden"]
+        if failed:
+            if result.failing == 0:
+                result.first_fail = phase
+                result.first_signature = signature or 0
+            result.failing += 1
+        result.last_signature = signature or 0
+        self.check_cycle(ending=bool(self.last_flag or (self.config.stop_on_fail and failed)))
+
+
+def run_program(config, memory, faults=None):
+    return Controller(config, memory, faults).run()
+
+
+# CASE DESCRIPTION
+# Keys beyond the shared contract:
+#   name      case name, default the file name without .json
+#   no_last   the last listed phase has no last-phase flag, and the records are placed to end at
+#             word 255, so the next header read is of word 256 (start_address is then computed)
+#   check     the model's own prediction must match, or the writer refuses the case. Any of
+#             "pass" (bool), "failing", "first_fail", "phases_run", "errors" (list of
+#             program, timeout, clock, aborted), "end_state" (wait, fetch, shift, capture,
+#             flush, compare) and "unknown" (list of phases whose signature holds an X)
+# A phase's seed may be 0, to test the program error.
+def _number(value):
+    if isinstance(value, str):
+        return int(value, 0) if value.lower().startswith("0x") else int(value, 16)
+    return int(value)
+
+
+class Case:
+    def __init__(self, description, name=None):
+        self.description = description
+        self.name = description.get("name", name)
+        self.m = description.get("m", 9)
+        nch = chains_of(self.m)
+        occ = description.get("occ", {})
+        self.config = Config(
+            m=self.m,
+            n=description.get("n", nch),
+            length=description.get("l", 1),
+            cadence=description.get("cadence", 1),
+            window=description.get("window", 64),
+            start_address=description.get("start_address", 0),
+            stop_on_fail=bool(description.get("stop_on_fail", False)),
+            occ_mode=occ.get("mode", OCC_ANSWER),
+            latency=occ.get("latency", 0),
+            abort_cycle=description.get("abort_cycle", 0),
+        )
+        self.ctrl = description.get("ctrl", 0) | (4 if self.config.stop_on_fail else 0)
+        self.seed = description.get("seed", 1)
+        self.expect = description.get("expect", "exact")
+        if self.expect not in ("exact", "fail"):
+            raise ModelError(f"expect {self.expect}")
+        self.watchdog = description.get("watchdog")
+        self.fault_items = description.get("faults", [])
+        for item in self.fault_items:
+            if item.get("kind") not in FAULT_CODES:
+                raise ModelError(f"fault kind {item.get('kind')}")
+            if not 0 <= item["chain"] < nch:
+                raise ModelError(f"fault chain {item['chain']}")
+        self.faults = Faults(self.fault_items)
+        self.no_last = bool(description.get("no_last", False))
+        self.check = description.get("check", {})
+        self.config.check()
+        self.build = build_of(self.m)
+        self.phases = self.phase_settings(description.get("phases", []))
+        self.layout()
+
+    def phase_settings(self, phases):
+        if not phases:
+            raise ModelError("no phases")
+        nch = chains_of(self.m)
+        settings = Settings(nch)
+        laid = []
+        for index, phase in enumerate(phases):
+            seed = _number(phase.get("seed", 1))
+            patterns = phase.get("patterns", 1)
+            if not 1 <= patterns <= 1 << 24 or not 0 <= seed <= MASK64:
+                raise ModelError(f"phase {index}: seed or patterns")
+            codes = mask = cells = None
+            settings = settings.copy()
+            if "weights" in phase:
+                codes = self.weight_codes(phase["weights"], nch)
+                settings.codes = codes
+            if "mask" in phase:
+                mask = 0
+                for chain in phase["mask"]:
+                    mask |= 1 << chain
+                settings.mask = mask
+            if "cells" in phase:
+                cells = [tuple(cell) for cell in phase["cells"]]
+                if len(cells) > CELLS or any(not (0 <= c < 512 and 0 <= k < 8192) for c, k in cells):
+                    raise ModelError(f"phase {index}: cells")
+                settings.cells = cells
+            golden_key = phase.get("golden", "model")
+            free = phase_signature(self.build, self.config.n, self.config.length, settings, seed, patterns)
+            if golden_key == "model":
+                golden = free
+            elif golden_key == "model_flip":
+                golden = free ^ 1
+            else:
+                golden = _number(golden_key)
+            laid.append({"seed": seed, "patterns": patterns, "codes": codes, "mask": mask, "cells": cells,
+                         "golden": golden})
+        return laid
+
+    @staticmethod
+    def weight_codes(weights, nch):
+        if isinstance(weights, dict) and "all" in weights:
+            if not 0 <= weights["all"] <= 7:
+                raise ModelError("weights")
+            return [weights["all"]] * nch
+        if isinstance(weights, dict) and "random" in weights:
+            rng = random.Random(weights["random"])
+            return [rng.randrange(8) for _ in range(nch)]
+        if isinstance(weights, list):
+            if len(weights) > nch or any(not 0 <= code <= 7 for code in weights):
+                raise ModelError("weights")
+            return list(weights) + [0] * (nch - len(weights))
+        raise ModelError("weights")
+
+    def layout(self):
+        words = []
+        for index, phase in enumerate(self.phases):
+            last = index == len(self.phases) - 1 and not self.no_last
+            words += record_words(phase["seed"], phase["golden"], phase["patterns"], phase["codes"],
+                                  phase["mask"], phase["cells"], last)
+        if self.no_last:
+            start = MEMORY_WORDS - len(words)
+            if start < 0:
+                raise ModelError("records longer than the memory")
+            if "start_address" in self.description and self.description["start_address"] != start:
+                raise ModelError(f"no_last needs start address {start}")
+            self.config.start_address = start
+        start = self.config.start_address
+        self.memory = [0] * MEMORY_WORDS
+        for offset, word in enumerate(words):
+            if start + offset < MEMORY_WORDS:
+                self.memory[start + offset] = word
+        self.load_count = min(MEMORY_WORDS, start + len(words))
+
+    def run(self):
+        return Controller(self.config, self.memory, self.faults, self.build).run()
+
+    def verify(self, result):
+        """Problems of the case as written, empty when it can be used."""
+        problems = []
+        if self.expect == "exact" and result.unknown_phases:
+            problems.append(f"an X reaches the MISR in phase {result.unknown_phases[0]}, "
+                            "the case must expect fail")
+        if self.expect == "fail" and (result.passed or result.failing == 0):
+            problems.append("expect fail, but the model predicts no failing phase")
+        check = self.check
+        observed = {
+            "pass": result.passed,
+            "failing": result.failing,
+            "first_fail": result.first_fail,
+            "phases_run": result.phases_run,
+            "errors": sorted(ERR_NAMES[e] for e in result.errors),
+            "end_state": result.end_state,
+            "unknown": result.unknown_phases,
+        }
+        for key, wanted in check.items():
+            if key not in observed:
+                problems.append(f"unknown check {key}")
+            elif key == "errors" and sorted(wanted) != observed[key]:
+                problems.append(f"errors {observed[key]}, case wants {sorted(wanted)}")
+            elif key != "errors" and observed[key] != wanted:
+                problems.append(f"{key} {observed[key]}, case wants {wanted}")
+        return problems
+
+
+def load_case(path):
+    with open(path) as handle:
+        description = json.load(handle)
+    name = os.path.splitext(os.path.basename(path))[0]
+    return Case(description, name)
