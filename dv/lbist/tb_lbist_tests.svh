@@ -1,0 +1,696 @@
+  // HELPERS
+  // Returns in the middle of cycle target.
+  task automatic at_negedge_of(input int target);
+    if (clk !== 1'b0) @(negedge clk);
+    if (cycle > target) fail($sformatf("cycle %0d already passed", target));
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  task automatic expect_irq(input int target, input logic expected, input string what);
+    at_negedge_of(target);
+    if (irq !== expected)
+      fail($sformatf("%s: irq %b in cycle %0d, expected %b", what, irq, target, expected));
+  endtask
+
+  // Starts a run that needs no program, with the acknowledge stuck high.
+  task automatic start_stuck(input logic [31:0] ctrl, output int t0);
+    logic [31:0] unused;
+    bit error;
+    shift_total = 0;
+    request_total = 0;
+    @(negedge clk);
+    t0 = cycle + 3;
+    arm(t0, 1'b0);
+    apb_at(t0, 1'b1, LB_REG_CTRL, ctrl | CTRL_START, unused, error);
+    if (error) fail($sformatf("start refused in cycle %0d", t0));
+  endtask
+
+  task automatic expect_end(input int expected, input string what);
+    wait_end(expected + 200);
+    if (ended && end_cycle != expected)
+      fail($sformatf("%s: run ended in cycle %0d, expected %0d", what, end_cycle, expected));
+  endtask
+
+  task automatic expect_results(input logic [31:0] result, input logic [31:0] err,
+                                input string what);
+    reg_expect(LB_REG_RESULT, result, 1'b0, {what, ", RESULT"});
+    reg_expect(LB_REG_ERR, err, 1'b0, {what, ", ERR"});
+    reg_expect(LB_REG_FAILS, 32'h0, 1'b0, {what, ", FAILS"});
+    reg_expect(LB_REG_LAST_SIG0, 32'h0, 1'b0, {what, ", LAST_SIG0"});
+    reg_expect(LB_REG_LAST_SIG1, 32'h0, 1'b0, {what, ", LAST_SIG1"});
+    expect_status(16'h0, {what, ", STATUS"});
+  endtask
+
+  // REGISTER RESET VALUES AND ACCESS RULES
+  task automatic test_reg_reset();
+    logic [11:0] unlisted[7];
+    logic [11:0] read_only[10];
+    logic [31:0] pattern[8];
+    power_up();
+
+    reg_expect(LB_REG_ID, ID_VALUE, 1'b0, "ID");
+    reg_expect(LB_REG_CTRL, 32'h0, 1'b0, "CTRL");
+    reg_expect(LB_REG_CFG0, CFG0_RESET, 1'b0, "CFG0");
+    reg_expect(LB_REG_CFG1, CFG1_RESET, 1'b0, "CFG1");
+    expect_status(16'h0, "STATUS");
+    reg_expect(LB_REG_PATTERN, 32'h0, 1'b0, "PATTERN");
+    reg_expect(LB_REG_ERR, 32'h0, 1'b0, "ERR");
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, "RESULT");
+    reg_expect(LB_REG_FAILS, 32'h0, 1'b0, "FAILS");
+    reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, "FIRST_SIG0");
+    reg_expect(LB_REG_FIRST_SIG1, 32'h0, 1'b0, "FIRST_SIG1");
+    reg_expect(LB_REG_LAST_SIG0, 32'h0, 1'b0, "LAST_SIG0");
+    reg_expect(LB_REG_LAST_SIG1, 32'h0, 1'b0, "LAST_SIG1");
+    reg_expect(LB_REG_IRQ_STATUS, 32'h0, 1'b0, "IRQ_STATUS");
+    reg_expect(LB_REG_PROG_ADDR, 32'h0, 1'b0, "PROG_ADDR");
+    reg_expect(LB_REG_PROG_CMD, 32'h0, 1'b0, "PROG_CMD");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), 32'h0, 1'b0, $sformatf("PROG_DATA%0d", i));
+    expect_irq(cycle + 1, 1'b0, "after reset");
+
+    // UNLISTED ADDRESSES
+    unlisted = '{12'h038, 12'h03c, 12'h048, 12'h05c, 12'h080, 12'h100, 12'hffc};
+    foreach (unlisted[i]) begin
+      reg_expect(unlisted[i], 32'h0, 1'b1, "unlisted read");
+      reg_write(unlisted[i], 32'hffff_ffff, 1'b1, "unlisted write");
+    end
+    reg_expect(12'h003, ID_VALUE, 1'b0, "ID with paddr[1:0] set");
+
+    // READ-ONLY REGISTERS
+    read_only = '{LB_REG_ID, LB_REG_STATUS, LB_REG_PATTERN, LB_REG_RESULT, LB_REG_FAILS,
+                  LB_REG_FIRST_SIG0, LB_REG_FIRST_SIG1, LB_REG_LAST_SIG0, LB_REG_LAST_SIG1,
+                  LB_REG_IRQ_STATUS};
+    foreach (read_only[i]) reg_write(read_only[i], 32'hffff_ffff, 1'b0, "read-only write");
+    reg_expect(LB_REG_ID, ID_VALUE, 1'b0, "ID after a write");
+    reg_expect(LB_REG_STATUS, 32'h0, 1'b0, "STATUS after a write");
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, "RESULT after a write");
+    reg_expect(LB_REG_FAILS, 32'h0, 1'b0, "FAILS after a write");
+    reg_expect(LB_REG_LAST_SIG1, 32'h0, 1'b0, "LAST_SIG1 after a write");
+    reg_expect(LB_REG_IRQ_STATUS, 32'h0, 1'b0, "IRQ_STATUS after a write");
+
+    // BYTE STROBES
+    reg_write_strobe(LB_REG_CFG1, 32'hffff_ff05, 4'b0001, "CFG1 byte 0");
+    reg_expect(LB_REG_CFG1, CFG1_RESET | 32'h5, 1'b0, "CFG1 after byte 0");
+    reg_write_strobe(LB_REG_CFG1, 32'h0000_3700, 4'b0010, "CFG1 byte 1");
+    reg_expect(LB_REG_CFG1, CFG1_RESET | 32'h3705, 1'b0, "CFG1 after byte 1");
+    reg_write_strobe(LB_REG_CFG0, 32'h0003_0000, 4'b0100, "CFG0 byte 2");
+    reg_expect(LB_REG_CFG0, CFG0_RESET | 32'h0003_0000, 1'b0, "CFG0 after byte 2");
+
+    // CTRL FIELDS
+    reg_write(LB_REG_CTRL, 32'h0000_1f04, 1'b0, "CTRL fields");
+    reg_expect(LB_REG_CTRL, 32'h0000_1f04, 1'b0, "CTRL fields");
+    reg_write(LB_REG_CTRL, 32'hffff_e0f8, 1'b0, "CTRL unlisted bits");
+    reg_expect(LB_REG_CTRL, 32'h0, 1'b0, "CTRL unlisted bits");
+    reg_write(LB_REG_CTRL, CTRL_ABORT | CTRL_STOP | CTRL_DONE_IRQ, 1'b0, "abort while idle");
+    reg_expect(LB_REG_CTRL, CTRL_STOP | CTRL_DONE_IRQ, 1'b0, "abort while idle");
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, "abort while idle");
+    reg_write_strobe(LB_REG_CTRL, CTRL_DONE_IRQ | CTRL_START, 4'b1110, "start without lane 0");
+    reg_expect(LB_REG_CTRL, CTRL_STOP | CTRL_DONE_IRQ, 1'b0, "start without lane 0");
+    expect_status(16'h0, "start without lane 0");
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, "start without lane 0");
+    reg_write(LB_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
+
+    // PROGRAM ACCESS
+    reg_write(LB_REG_PROG_ADDR, 32'h1ff, 1'b0, "PROG_ADDR");
+    reg_expect(LB_REG_PROG_ADDR, 32'hff, 1'b0, "PROG_ADDR width");
+    for (int i = 0; i < LB_STAGE_WORDS; i++) begin
+      pattern[i] = 32'h1357_9bdf ^ (32'h0101_0101 * (i + 1)) ^ (i << 28);
+      reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), pattern[i], 1'b0, "PROG_DATA");
+    end
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), pattern[i], 1'b0, "PROG_DATA staged");
+    reg_write(LB_REG_PROG_CMD, 32'h1, 1'b0, "write without increment");
+    reg_expect(LB_REG_PROG_ADDR, 32'hff, 1'b0, "write without increment");
+    reg_write(LB_REG_PROG_CMD, 32'h5, 1'b0, "write with increment at 255");
+    reg_expect(LB_REG_PROG_ADDR, 32'h0, 1'b0, "increment wraps");
+    reg_write(LB_REG_PROG_ADDR, 32'hff, 1'b0, "PROG_ADDR");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), 32'h0, 1'b0, "PROG_DATA clear");
+    reg_write(LB_REG_PROG_CMD, 32'h3, 1'b1, "PROG_CMD with write and read");
+    reg_expect(LB_REG_PROG_ADDR, 32'hff, 1'b0, "refused PROG_CMD");
+    reg_expect(LB_REG_PROG_DATA0, 32'h0, 1'b0, "refused PROG_CMD");
+    reg_write(LB_REG_PROG_CMD, 32'h4, 1'b0, "PROG_CMD increment only");
+    reg_write(LB_REG_PROG_CMD, 32'h0, 1'b0, "PROG_CMD empty");
+    reg_expect(LB_REG_PROG_ADDR, 32'hff, 1'b0, "PROG_CMD without access");
+    reg_write(LB_REG_PROG_CMD, 32'h2, 1'b0, "read back");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), pattern[i], 1'b0, "word 255 read back");
+    reg_expect(LB_REG_PROG_ADDR, 32'hff, 1'b0, "read without increment");
+
+    for (int w = 0; w < 3; w++) begin
+      reg_write(LB_REG_PROG_ADDR, 32'h10 + w, 1'b0, "PROG_ADDR");
+      for (int i = 0; i < LB_STAGE_WORDS; i++)
+        reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), pattern[i] + w, 1'b0, "PROG_DATA");
+      reg_write(LB_REG_PROG_CMD, 32'h1, 1'b0, "word write");
+    end
+    reg_write(LB_REG_PROG_ADDR, 32'h10, 1'b0, "PROG_ADDR");
+    for (int w = 0; w < 3; w++) begin
+      reg_write(LB_REG_PROG_CMD, 32'h6, 1'b0, "read with increment");
+      for (int i = 0; i < LB_STAGE_WORDS; i++)
+        reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), pattern[i] + w, 1'b0,
+                   $sformatf("word %0d read back", 16 + w));
+    end
+    reg_expect(LB_REG_PROG_ADDR, 32'h13, 1'b0, "read with increment");
+  endtask
+
+  // REFUSED TRANSFERS
+  task automatic test_reg_refused();
+    logic [31:0] cfg0_legal;
+    logic [31:0] cfg1_legal;
+    int t0;
+    int access;
+    logic [31:0] unused;
+    bit error;
+    power_up();
+
+    // IDLE
+    reg_write(LB_REG_CFG0, 32'h0, 1'b1, "N = 0");
+    if (LB_N_MIN > 1) reg_write(LB_REG_CFG0, 32'(LB_N_MIN - 1), 1'b1, "N below the minimum");
+    if (NCH < 511) reg_write(LB_REG_CFG0, 32'(NCH + 1), 1'b1, "N above NCH");
+    reg_write(LB_REG_CFG0, 32'd8192 << 16 | 32'(NCH), 1'b1, "L = 8,193");
+    reg_expect(LB_REG_CFG0, CFG0_RESET, 1'b0, "CFG0 after refused writes");
+    reg_write(LB_REG_CFG0, 32'd8191 << 16 | 32'(LB_N_MIN), 1'b0, "L = 8,192 and the smallest N");
+    reg_expect(LB_REG_CFG0, 32'd8191 << 16 | 32'(LB_N_MIN), 1'b0, "CFG0 limits");
+    reg_write(LB_REG_CFG1, 32'd15 << 16, 1'b1, "W = 15");
+    reg_write(LB_REG_CFG1, 32'h0, 1'b1, "W = 0");
+    reg_expect(LB_REG_CFG1, CFG1_RESET, 1'b0, "CFG1 after refused writes");
+    reg_write(LB_REG_CFG1, 32'd16 << 16 | 32'h7, 1'b0, "W = 16, cadence 8");
+    reg_expect(LB_REG_CFG1, 32'd16 << 16 | 32'h7, 1'b0, "CFG1 limits");
+    reg_write(LB_REG_CFG1, 32'd1023 << 16, 1'b0, "W = 1,023");
+    reg_expect(LB_REG_CFG1, 32'd1023 << 16, 1'b0, "CFG1 largest window");
+
+    reg_write(LB_REG_CTRL, CTRL_STOP | CTRL_DONE_IRQ, 1'b0, "CTRL");
+    reg_write(LB_REG_CTRL, CTRL_START | CTRL_ABORT, 1'b1, "start and abort");
+    reg_write(LB_REG_CTRL, CTRL_START | CTRL_ABORT | 32'h1e00, 1'b1, "start and abort");
+    reg_expect(LB_REG_CTRL, CTRL_STOP | CTRL_DONE_IRQ, 1'b0, "CTRL after refused writes");
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, "no run after refused starts");
+    expect_status(16'h0, "no run after refused starts");
+    reg_write(LB_REG_PROG_CMD, 32'h3, 1'b1, "PROG_CMD with both bits");
+    reg_write(LB_REG_PROG_CMD, 32'h7, 1'b1, "PROG_CMD with both bits and increment");
+    reg_expect(LB_REG_PROG_ADDR, 32'h0, 1'b0, "PROG_ADDR after refused commands");
+
+    // WHILE ACTIVE
+    // An acknowledge stuck high holds the run in the start wait.
+    reg_write(LB_REG_PROG_ADDR, 32'h21, 1'b0, "PROG_ADDR");
+    reg_write(LB_REG_PROG_DATA0, 32'h1234_5678, 1'b0, "PROG_DATA0");
+    cfg0_legal = 32'd15 << 16 | 32'(LB_N_MIN);
+    cfg1_legal = 32'd100 << 16 | 32'h0201;
+    reg_write(LB_REG_CFG0, cfg0_legal, 1'b0, "CFG0");
+    reg_write(LB_REG_CFG1, cfg1_legal, 1'b0, "CFG1");
+    reg_write(LB_REG_CTRL, 32'h0, 1'b0, "CTRL");
+    occ.mode = OCC_STUCK;
+    idle_cycles(4);
+    start_stuck(32'h0, t0);
+
+    expect_status(16'h3, "STATUS in the start wait");
+    reg_expect(LB_REG_PATTERN, 32'h0, 1'b0, "PATTERN in the start wait");
+    reg_expect(LB_REG_RESULT, RESULT_STARTED, 1'b0, "RESULT in the start wait");
+    reg_write(LB_REG_CFG0, 32'd31 << 16 | 32'(NCH), 1'b1, "CFG0 while active");
+    reg_write(LB_REG_CFG1, 32'd200 << 16, 1'b1, "CFG1 while active");
+    reg_expect(LB_REG_CFG0, cfg0_legal, 1'b0, "CFG0 kept");
+    reg_expect(LB_REG_CFG1, cfg1_legal, 1'b0, "CFG1 kept");
+    reg_write(LB_REG_CTRL, CTRL_START, 1'b1, "start while active");
+    reg_write(LB_REG_CTRL, CTRL_START | CTRL_STOP, 1'b1, "start while active");
+    reg_write(LB_REG_CTRL, CTRL_START | CTRL_ABORT, 1'b1, "start and abort while active");
+    reg_expect(LB_REG_CTRL, 32'h0, 1'b0, "CTRL kept");
+    reg_expect(LB_REG_PROG_ADDR, 32'h0, 1'b1, "PROG_ADDR read while active");
+    reg_write(LB_REG_PROG_ADDR, 32'h5, 1'b1, "PROG_ADDR write while active");
+    reg_expect(LB_REG_PROG_DATA0, 32'h0, 1'b1, "PROG_DATA0 read while active");
+    reg_write(LB_REG_PROG_DATA0 + 12'd12, 32'hffff_ffff, 1'b1, "PROG_DATA3 write while active");
+    reg_write(LB_REG_PROG_CMD, 32'h1, 1'b1, "PROG_CMD write while active");
+    reg_write(LB_REG_PROG_CMD, 32'h6, 1'b1, "PROG_CMD read while active");
+    reg_expect(LB_REG_PROG_CMD, 32'h0, 1'b1, "PROG_CMD read while active");
+    expect_status(16'h3, "STATUS still in the start wait");
+
+    // ABORT IN THE START WAIT
+    apb_next(1'b1, LB_REG_CTRL, CTRL_ABORT, 4'hF, unused, error, access);
+    if (error) fail("abort refused");
+    expect_end(access + 1, "abort in the start wait");
+    idle_cycles(2);
+    expect_results(RESULT_STARTED | RESULT_DONE | ERR_ABORTED << 4, ERR_ABORTED,
+                   "aborted start wait");
+    checking = 1'b0;
+    reg_expect(LB_REG_PROG_ADDR, 32'h21, 1'b0, "PROG_ADDR after the run");
+    reg_expect(LB_REG_PROG_DATA0, 32'h1234_5678, 1'b0, "PROG_DATA0 after the run");
+    reg_expect(LB_REG_PROG_DATA0 + 12'd12, 32'h0, 1'b0, "PROG_DATA3 after the run");
+    reg_expect(LB_REG_CFG0, cfg0_legal, 1'b0, "CFG0 after the run");
+  endtask
+
+  // W1C MEETS AN ERROR EVENT
+  task automatic test_reg_w1c();
+    int t0;
+    int limit_end;
+    logic [31:0] unused;
+    bit error;
+    power_up();
+    occ.mode = OCC_STUCK;
+    idle_cycles(4);
+    start_stuck(32'h0, t0);
+    limit_end = t0 + 1 + LB_LIMIT;
+
+    // The clear of the clock-controller bit meets the limit in cycle e.
+    apb_at(limit_end, 1'b1, LB_REG_ERR, ERR_CLOCK, unused, error);
+    if (error) fail("ERR write refused");
+    expect_end(limit_end, "limit in the start wait");
+    reg_expect(LB_REG_ERR, ERR_CLOCK, 1'b0, "ERR after a clear in the event cycle");
+    reg_expect(LB_REG_RESULT, RESULT_STARTED | RESULT_DONE | ERR_CLOCK << 4, 1'b0,
+               "RESULT after the limit");
+    checking = 1'b0;
+
+    reg_write(LB_REG_ERR, 32'h0, 1'b0, "W1C of nothing");
+    reg_write(LB_REG_ERR, ERR_PROGRAM | ERR_TIMEOUT | ERR_ABORTED, 1'b0, "W1C of other bits");
+    reg_expect(LB_REG_ERR, ERR_CLOCK, 1'b0, "ERR after clearing other bits");
+    reg_write(LB_REG_ERR, 32'hffff_fff0 | ERR_CLOCK, 1'b0, "W1C of the bit");
+    reg_expect(LB_REG_ERR, 32'h0, 1'b0, "ERR after the clear");
+    reg_expect(LB_REG_RESULT, RESULT_STARTED | RESULT_DONE | ERR_CLOCK << 4, 1'b0,
+               "RESULT keeps its flags");
+
+    // A clear one cycle after the event removes the bit.
+    start_stuck(32'h0, t0);
+    limit_end = t0 + 1 + LB_LIMIT;
+    apb_at(limit_end + 1, 1'b1, LB_REG_ERR, ERR_CLOCK, unused, error);
+    expect_end(limit_end, "second limit");
+    reg_expect(LB_REG_ERR, 32'h0, 1'b0, "ERR after a clear one cycle later");
+    checking = 1'b0;
+    occ.mode = OCC_ANSWER;
+    reset_occ();
+  endtask
+
+  // INTERRUPT
+  task automatic test_reg_irq();
+    int t0;
+    int limit_end;
+    int access;
+    logic [31:0] unused;
+    bit error;
+    power_up();
+    occ.mode = OCC_STUCK;
+    idle_cycles(4);
+
+    // DONE AND ERROR ENABLES
+    start_stuck(CTRL_DONE_IRQ | ERR_CLOCK << 9, t0);
+    limit_end = t0 + 1 + LB_LIMIT;
+    expect_irq(limit_end + 1, 1'b0, "before IRQ_STATUS");
+    expect_irq(limit_end + 2, 1'b1, "one clock after IRQ_STATUS");
+    for (int i = 3; i < 20; i++) expect_irq(limit_end + i, 1'b1, "level");
+    checking = 1'b0;
+    reg_expect(LB_REG_IRQ_STATUS, 32'h9, 1'b0, "IRQ_STATUS with done and clock enables");
+
+    // CLEAR BY ENABLE, THEN BY ERR
+    apb_next(1'b1, LB_REG_CTRL, ERR_CLOCK << 9, 4'hF, unused, error, access);
+    reg_expect(LB_REG_IRQ_STATUS, 32'h8, 1'b0, "IRQ_STATUS with the clock enable");
+    expect_irq(cycle + 2, 1'b1, "clock bit still enabled");
+    apb_next(1'b1, LB_REG_ERR, ERR_CLOCK, 4'hF, unused, error, access);
+    expect_irq(access + 1, 1'b1, "in the cycle after the clear");
+    expect_irq(access + 2, 1'b0, "two cycles after the clear");
+    reg_expect(LB_REG_IRQ_STATUS, 32'h0, 1'b0, "IRQ_STATUS after the clear");
+
+    // DONE CLEARED BY THE NEXT START
+    apb_next(1'b1, LB_REG_CTRL, CTRL_DONE_IRQ, 4'hF, unused, error, access);
+    expect_irq(access + 1, 1'b0, "done enable written");
+    expect_irq(access + 2, 1'b1, "done enable set");
+    start_stuck(CTRL_DONE_IRQ, t0);
+    expect_irq(t0 + 1, 1'b1, "in the cycle after the start");
+    expect_irq(t0 + 2, 1'b0, "after the start cleared done");
+
+    // ABORTED ENABLE
+    apb_next(1'b1, LB_REG_CTRL, CTRL_ABORT | ERR_ABORTED << 9, 4'hF, unused, error, access);
+    expect_end(access + 1, "abort");
+    expect_irq(access + 3, 1'b1, "aborted bit enabled");
+    checking = 1'b0;
+    reg_expect(LB_REG_IRQ_STATUS, ERR_ABORTED << 1, 1'b0, "IRQ_STATUS with the aborted enable");
+    apb_next(1'b1, LB_REG_CTRL, 32'h0, 4'hF, unused, error, access);
+    expect_irq(access + 2, 1'b0, "enables cleared");
+    occ.mode = OCC_ANSWER;
+    reset_occ();
+  endtask
+
+  // STUCK ACKNOWLEDGE AT A START
+  task automatic test_lb2_start_stuck();
+    int t0;
+    int access;
+    logic [31:0] data;
+    bit error;
+    power_up();
+    occ.mode = OCC_STUCK;
+    idle_cycles(4);
+
+    start_stuck(32'h0, t0);
+    expect_end(t0 + 1 + LB_LIMIT, "limit at the start");
+    idle_cycles(2);
+    expect_results(RESULT_STARTED | RESULT_DONE | ERR_CLOCK << 4, ERR_CLOCK, "limit at the start");
+    checking = 1'b0;
+    reg_write(LB_REG_ERR, 32'hf, 1'b0, "clear ERR");
+
+    // ABORT IN THE WAIT
+    start_stuck(32'h0, t0);
+    apb_at(t0 + 300, 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
+    expect_end(t0 + 301, "abort in the start wait");
+    idle_cycles(2);
+    expect_results(RESULT_STARTED | RESULT_DONE | ERR_ABORTED << 4, ERR_ABORTED,
+                   "abort in the start wait");
+    checking = 1'b0;
+    reg_write(LB_REG_ERR, 32'hf, 1'b0, "clear ERR");
+
+    // REGISTER RESET IN THE WAIT
+    // The pin is low in cycles t0 + 50 to t0 + 53, the register domain in reset
+    // from t0 + 53 to t0 + 56.
+    start_stuck(32'h0, t0);
+    fork
+      pulse_presetn(t0 + 50, 4);
+    join_none
+    apb_at(t0 + 55, 1'b0, LB_REG_RESULT, 32'h0, data, error);
+    if (!error || data !== 32'h0)
+      fail($sformatf("read in the register reset: 0x%08x pslverr %0d", data, error));
+    apb_now(1'b0, LB_REG_CFG1, 32'h0, data, error);
+    if (error || data !== CFG1_RESET)
+      fail($sformatf("first read after the register reset: CFG1 0x%08x pslverr %0d", data, error));
+    expect_end(t0 + 53, "register reset in the start wait");
+    idle_cycles(2);
+    expect_results(32'h0, 32'h0, "register reset in the start wait");
+    checking = 1'b0;
+    occ.mode = OCC_ANSWER;
+    reset_occ();
+  endtask
+
+  // CASE RUNS
+  task automatic test_case();
+    if (!load_case(case_folder)) return;
+    run_case(1'b1, "case");
+  endtask
+
+  // POLLING A FAILING RUN
+  task automatic test_lb1_poll();
+    int t0;
+    int expected_end;
+    int access;
+    int reads;
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    run_case(1'b1, "passing run");
+    if (!open_case("dir_lb1_fault")) return;
+    case_start(1'b0, 1'b0, t0);
+
+    // Reads follow each other from t0 + 2, the first access after the start.
+    expected_end = t0 + int'(result_mem[0]);
+    access = t0 + 2;
+    reads = 0;
+    forever begin
+      apb_now(1'b0, LB_REG_RESULT, 32'h0, data, error);
+      reads++;
+      if (error) fail($sformatf("RESULT read refused in cycle %0d", access));
+      if (access <= expected_end) begin
+        if (data[2:0] !== 3'b001)
+          fail($sformatf("RESULT 0x%08x in cycle %0d during the run", data, access));
+      end else begin
+        if (data !== result_mem[1])
+          fail($sformatf("RESULT 0x%08x in cycle %0d after the end, expected 0x%08x", data,
+                         access, result_mem[1]));
+        break;
+      end
+      if (failures > REPORT_LIMIT || access > expected_end + 10) break;
+      access += 2;
+    end
+    if (reads < 2) fail("the faulty run is too short to poll");
+    case_finish("faulty run");
+  endtask
+
+  // A RUN CUT BY THE CONTROLLER RESET
+  task automatic test_lb1_reset_cut();
+    int t0;
+    int target;
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    run_case(1'b1, "passing run");
+    case_start(1'b0, 1'b0, t0);
+    if (case_l() < 2) begin
+      fail("the case needs L of at least 2");
+      return;
+    end
+    target = t0 + shift_cycle(case_l() / 2);
+    cut = target;
+    request_cut = target + 1;
+    pulse_rst(target - LB_RST_STAGES, 4);
+    apb_at(target + 4, 1'b0, LB_REG_RESULT, 32'h0, data, error);
+    if (error || data !== RESULT_STARTED)
+      fail($sformatf("RESULT 0x%08x pslverr %0d in the first cycle after the reset", data, error));
+    if (!ended || end_cycle != target - 1)
+      fail($sformatf("lb_chain_sel last high in cycle %0d, expected %0d", end_cycle, target - 1));
+    check_prefix("run cut by the controller reset");
+    checking = 1'b0;
+    expect_results(RESULT_STARTED, 32'h0, "after the controller reset");
+    reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, "FIRST_SIG0 after the controller reset");
+    reg_expect(LB_REG_CFG0, cfg0_value(), 1'b0, "CFG0 kept through the controller reset");
+    reg_expect(LB_REG_CFG1, cfg1_value(), 1'b0, "CFG1 kept through the controller reset");
+  endtask
+
+  // ACKNOWLEDGE STUCK HIGH AT A CAPTURE
+  // Variant 0 waits for the limit, 1 aborts in the wait, 2 pulses presetn in
+  // the wait. A clean run follows.
+  task automatic test_lb2_capture_stuck();
+    int t0;
+    int first_request;
+    int limit_end;
+    logic [31:0] data;
+    bit error;
+    string labels[3];
+    labels = '{"stuck acknowledge", "abort in the stuck wait", "register reset in the stuck wait"};
+    if (!load_case(case_folder)) return;
+    if (request_total < 1 || setup_mem[6] != 0) begin
+      fail("the case needs a capture and an answering clock controller");
+      return;
+    end
+    for (int variant = 0; variant < 3; variant++) begin
+      case_start(variant == 0, 1'b0, t0);
+      first_request = t0 + int'(request_mem[0]);
+      limit_end = first_request - 1 + LB_LIMIT;
+      cut = first_request + 1;
+      request_cut = first_request + 1;
+      while (lb_capture_ack !== 1'b1 && cycle < first_request + case_latency() + 10)
+        @(negedge clk);
+      occ.mode = OCC_STUCK;
+      if (variant == 1) begin
+        apb_at(first_request + 100, 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
+        if (error) fail("abort refused");
+      end else if (variant == 2) begin
+        pulse_presetn(first_request + 100, 4);
+      end
+      expect_end(limit_end, labels[variant]);
+      check_prefix(labels[variant]);
+      idle_cycles(2);
+      case (variant)
+        0:
+        expect_results(RESULT_STARTED | RESULT_DONE | (ERR_TIMEOUT | ERR_CLOCK) << 4,
+                       ERR_TIMEOUT | ERR_CLOCK, labels[variant]);
+        1:
+        expect_results(RESULT_STARTED | RESULT_DONE | (ERR_TIMEOUT | ERR_CLOCK | ERR_ABORTED) << 4,
+                       ERR_TIMEOUT | ERR_CLOCK | ERR_ABORTED, labels[variant]);
+        default: expect_results(32'h0, 32'h0, labels[variant]);
+      endcase
+      checking = 1'b0;
+      occ.mode = int'(setup_mem[6]);
+      reset_occ();
+      wait_handshake_idle(cycle + 100);
+    end
+    run_case(1'b0, "run after the stuck acknowledge");
+  endtask
+
+  // CONTROLLER RESET IN EACH PHASE OF THE HANDSHAKE
+  task automatic test_lb4_reset_hs();
+    int t0;
+    int first_request;
+    int target;
+    int latency;
+    logic [31:0] unused;
+    bit error;
+    string labels[3];
+    labels = '{"request before the acknowledge", "acknowledge high", "release"};
+    if (!load_case(case_folder)) return;
+    latency = case_latency();
+    if (request_total < 1 || setup_mem[6] != 0) begin
+      fail("the case needs a capture and an answering clock controller");
+      return;
+    end
+    for (int phase = 0; phase < 3; phase++) begin
+      case_start(phase == 0, 1'b0, t0);
+      first_request = t0 + int'(request_mem[0]);
+      case (phase)
+        0: target = first_request;
+        1: target = first_request + 1 + latency;
+        default: target = first_request + 5 + latency;
+      endcase
+      cut = target;
+      request_cut = target + 1;
+      pulse_rst(target - LB_RST_STAGES, 4);
+      @(negedge clk);
+      check_prefix({"reset in ", labels[phase]});
+
+      // START IN THE FIRST CYCLE AFTER THE RESET
+      arm(target + 4, 1'b1);
+      apb_at(target + 4, 1'b1, LB_REG_CTRL, setup_mem[13] | CTRL_START, unused, error);
+      if (error) fail($sformatf("start after the reset in %s refused", labels[phase]));
+      case_finish({"run after the reset in ", labels[phase]});
+      wait_handshake_idle(cycle + 200);
+    end
+  endtask
+
+  // LIMIT, LATE ACKNOWLEDGE, NEW RUN
+  task automatic test_lb4_limit_late();
+    if (!load_case(case_folder)) return;
+    if (setup_mem[6] != 1) begin
+      fail("the case needs a silent clock controller");
+      return;
+    end
+    run_case(1'b1, "run to the limit");
+    if (lb_capture_req !== 1'b1 || lb_req_sel !== 1'b1)
+      fail("the open request was not kept after the limit");
+    occ.mode = OCC_ANSWER;
+    occ.latency = 3;
+    wait_handshake_idle(cycle + 100);
+    if (!open_case("dir_lb1_pass")) return;
+    run_case(1'b0, "new run after the late acknowledge");
+  endtask
+
+  // RESETS IN MID-RUN
+  // Phase 0 of the case has two patterns, so its flush ends with shift 3L - 1.
+  task automatic test_lb4_midrun();
+    int t0;
+    int target;
+    int run_end;
+    int length;
+    int flush_last;
+    bit first;
+    logic [31:0] data;
+    bit error;
+    string points[3];
+    points = '{"shift", "capture", "drain"};
+    if (!load_case(case_folder)) return;
+    length = case_l();
+    flush_last = 3 * length - 1;
+    if (request_total < 3 || shift_total < flush_last + 2 || setup_mem[6] != 0 ||
+        shift_cycle(flush_last + 1) < shift_cycle(flush_last) + 5) begin
+      fail("the case does not have the expected first phase");
+      return;
+    end
+    first = 1'b1;
+    for (int kind = 0; kind < 2; kind++)
+      for (int point = 0; point < 3; point++) begin
+        string what;
+        what = {kind == 0 ? "controller" : "register", " reset in ", points[point]};
+        case_start(first, 1'b0, t0);
+        first = 1'b0;
+        case (point)
+          0: target = t0 + shift_cycle(length + length / 2);
+          1: target = t0 + int'(request_mem[1]) + 2;
+          default: target = t0 + shift_cycle(flush_last) + 1;
+        endcase
+
+        if (kind == 0) begin
+          cut = target;
+          request_cut = target + 1;
+          fork
+            pulse_rst(target - LB_RST_STAGES, 4);
+          join_none
+          apb_at(target, 1'b1, LB_REG_CTRL, CTRL_START, data, error);
+          if (!error) fail($sformatf("%s: start accepted in the controller reset", what));
+          apb_now(1'b0, LB_REG_STATUS, 32'h0, data, error);
+          if (!error || data !== 32'h0)
+            fail($sformatf("%s: STATUS 0x%08x pslverr %0d in the reset", what, data, error));
+          apb_now(1'b0, LB_REG_STATUS, 32'h0, data, error);
+          if (error || data[15:0] !== 16'h0)
+            fail($sformatf("%s: STATUS 0x%08x pslverr %0d after the reset", what, data, error));
+          if (!ended || end_cycle != target - 1)
+            fail($sformatf("%s: lb_chain_sel last high in %0d, expected %0d", what, end_cycle,
+                           target - 1));
+          check_prefix(what);
+          expect_results(RESULT_STARTED, 32'h0, what);
+          reg_expect(LB_REG_CFG0, cfg0_value(), 1'b0, {what, ", CFG0 kept"});
+        end else begin
+          run_end = point == 1 ? t0 + int'(request_mem[1]) + 7 + case_latency() : target;
+          cut = run_end + 1;
+          request_cut = run_end + 1;
+          fork
+            pulse_presetn(target - LB_RST_STAGES, 4);
+          join_none
+          apb_at(target + 2, 1'b0, LB_REG_CFG0, 32'h0, data, error);
+          if (!error || data !== 32'h0)
+            fail($sformatf("%s: CFG0 0x%08x pslverr %0d in the reset", what, data, error));
+          if (point == 1) begin
+            apb_now(1'b1, LB_REG_CTRL, CTRL_START, data, error);
+            if (error !== (target + 4 <= run_end))
+              fail($sformatf("%s: start in cycle %0d with the run ending in %0d, pslverr %0d",
+                             what, target + 4, run_end, error));
+          end else begin
+            apb_now(1'b0, LB_REG_CFG0, 32'h0, data, error);
+            if (error || data !== CFG0_RESET)
+              fail($sformatf("%s: CFG0 0x%08x pslverr %0d after the reset", what, data, error));
+          end
+          expect_end(run_end, what);
+          check_prefix(what);
+          idle_cycles(2);
+          expect_results(32'h0, 32'h0, what);
+        end
+        checking = 1'b0;
+        wait_handshake_idle(cycle + 200);
+      end
+    run_case(1'b0, "clean run after the resets");
+  endtask
+
+  // PROGRAM ACCESS DURING A RUN
+  task automatic test_lb4_prog_access();
+    int t0;
+    int access;
+    int words;
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    words = int'(setup_mem[12]);
+    if (int'(result_mem[0]) < 60 || words < 1) begin
+      fail("the case is too short for accesses during the run");
+      return;
+    end
+    case_start(1'b1, 1'b0, t0);
+    reg_expect(LB_REG_PROG_ADDR, 32'h0, 1'b1, "PROG_ADDR read during the run");
+    reg_write(LB_REG_PROG_ADDR, 32'h0, 1'b1, "PROG_ADDR write during the run");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), 32'hffff_ffff, 1'b1, "PROG_DATA write during the run");
+    reg_write(LB_REG_PROG_CMD, 32'h1, 1'b1, "PROG_CMD write during the run");
+    reg_write(LB_REG_PROG_CMD, 32'h5, 1'b1, "PROG_CMD write during the run");
+    reg_expect(LB_REG_PROG_DATA0, 32'h0, 1'b1, "PROG_DATA0 read during the run");
+    reg_write(LB_REG_PROG_CMD, 32'h2, 1'b1, "PROG_CMD read during the run");
+    apb_next(1'b0, LB_REG_PROG_DATA0 + 12'd28, 32'h0, 4'h0, data, error, access);
+    if (!error || data !== 32'h0) fail("PROG_DATA7 read during the run not refused");
+    if (access > t0 + int'(result_mem[0])) fail("accesses did not fall inside the run");
+    case_finish("run with program accesses");
+
+    reg_expect(LB_REG_PROG_ADDR, 32'(words % 256), 1'b0, "PROG_ADDR after the run");
+    reg_expect(LB_REG_PROG_DATA0, program_mem[words-1][31:0], 1'b0, "staged word after the run");
+    reg_write(LB_REG_PROG_ADDR, 32'h0, 1'b0, "PROG_ADDR");
+    for (int w = 0; w < words; w++) begin
+      reg_write(LB_REG_PROG_CMD, 32'h6, 1'b0, "read back");
+      for (int i = 0; i < LB_STAGE_WORDS; i++)
+        reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), program_mem[w][32*i+:32], 1'b0,
+                   $sformatf("program word %0d", w));
+    end
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "case": test_case();
+      "reg_reset": test_reg_reset();
+      "reg_refused": test_reg_refused();
+      "reg_w1c": test_reg_w1c();
+      "reg_irq": test_reg_irq();
+      "lb2_start_stuck": test_lb2_start_stuck();
+      "lb1_poll": test_lb1_poll();
+      "lb1_reset_cut": test_lb1_reset_cut();
+      "lb2_capture_stuck": test_lb2_capture_stuck();
+      "lb4_reset_hs": test_lb4_reset_hs();
+      "lb4_limit_late": test_lb4_limit_late();
+      "lb4_midrun": test_lb4_midrun();
+      "lb4_prog_access": test_lb4_prog_access();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
