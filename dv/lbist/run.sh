@@ -7,6 +7,19 @@ root=$(cd "$here/../.." && pwd)
 build=${BUILD:-$root/build/lbist}
 seed=${SEED:-1}
 jobs_max=3
+builds=${LBIST_BUILDS:-9 4}
+patterns=("$@")
+
+# SELECTION
+# Arguments are substrings of test names. With none, every test runs.
+wanted() {
+  [ ${#patterns[@]} -eq 0 ] && return 0
+  local pattern
+  for pattern in "${patterns[@]}"; do
+    [[ $1 == *"$pattern"* ]] && return 0
+  done
+  return 1
+}
 register_tests="reg_reset reg_refused reg_w1c reg_irq lb2_start_stuck"
 
 # COVERAGE
@@ -83,7 +96,7 @@ build_one() {
     >"$build/m$m.build.log" 2>&1
 }
 
-for m in 9 4; do
+for m in $builds; do
   if build_one "$m"; then
     build_ok[$m]=1
   else
@@ -150,9 +163,10 @@ throttle() {
 }
 
 order=()
-for m in 9 4; do
+for m in $builds; do
   for test in $register_tests; do
     name="lbist_${test}_m$m"
+    wanted "$name" || continue
     order+=("$name")
     throttle
     simulate "$name" "$m" "$test" "" &
@@ -162,6 +176,10 @@ done
 while read -r case_name m test; do
   [ -n "$case_name" ] || continue
   name="lbist_$case_name"
+  if [ "$m" = 9 ] || [ "$m" = 4 ]; then
+    [[ " $builds " == *" $m "* ]] || continue
+  fi
+  wanted "$name" || continue
   order+=("$name")
   folder="$cases_dir/$case_name"
   reason=$(grep -E "^$case_name: FAIL" "$build/gen.log" | head -1)

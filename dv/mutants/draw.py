@@ -13,8 +13,9 @@ SOURCE = os.path.join(ROOT, "build", "mutants", "random_source")
 SEED = b"gd scan codec mutants"
 ROWS = 30
 FIELDS = ["id", "file", "line", "old", "new", "unit", "test", "status", "reason"]
-USAGE = """usage: draw.py          draw the first 30 rows
-       draw.py --add N  append N rows not yet in the table"""
+USAGE = """usage: draw.py                        draw the first 30 rows
+       draw.py --add N [--list F.f]   append N rows not yet in the table, from the
+                                      files of list F.f that the codec list lacks"""
 
 UNIT_TESTS = {
     "gd_stream_fe": "bash dv/unit/fe_dec/run.sh",
@@ -23,6 +24,7 @@ UNIT_TESTS = {
     "gd_diag_decoder": "bash dv/mutants/diag_m4.sh",
 }
 TOP_TEST = "python3 dv/run_tests.py --m 4 -j 2 m4 random_clean_s4"
+LBIST_TEST = "LBIST_BUILDS=4 bash dv/lbist/run.sh m4"
 
 SKIP = re.compile(
     r"^\s*($|//|`|\.|\)|input\b|output\b|inout\b|wire\b|reg\b|logic\b|"
@@ -138,9 +140,9 @@ def faults(text):
 
 
 # DRAW
-def rtl_files():
+def rtl_files(listing=FILE_LIST):
     files = []
-    for line in open(FILE_LIST):
+    for line in open(listing):
         line = line.strip()
         if line and not line.startswith("+") and not line.startswith("//"):
             files.append(line)
@@ -182,17 +184,25 @@ def row_for(key):
     unit = os.path.splitext(os.path.basename(path))[0]
     return {"file": path, "line": number, "old": text.strip(),
             "new": options[pick][1].strip(), "unit": unit,
-            "test": UNIT_TESTS.get(unit, TOP_TEST)}
+            "test": UNIT_TESTS.get(unit, LBIST_TEST if path in LBIST_FILES else TOP_TEST)}
+
+
+LBIST_FILES = []
 
 
 def main():
     add = None
-    if len(sys.argv) == 3 and sys.argv[1] == "--add":
+    files = rtl_files()
+    if len(sys.argv) in (3, 5) and sys.argv[1] == "--add":
         add = int(sys.argv[2])
+        if len(sys.argv) == 5:
+            if sys.argv[3] != "--list":
+                sys.exit(USAGE)
+            files = [path for path in rtl_files(os.path.join(ROOT, sys.argv[4])) if path not in files]
+            LBIST_FILES.extend(files)
     elif len(sys.argv) != 1:
         sys.exit(USAGE)
 
-    files = rtl_files()
     missing = [path for path in files if not os.path.exists(os.path.join(ROOT, path))]
     if missing:
         sys.exit("missing RTL files: " + " ".join(missing))

@@ -100,13 +100,17 @@ if [ $clean -eq 0 ]; then
 fi
 
 # ELABORATION
-# A mutant that does not elaborate in both builds is no kill.
+# A mutant that does not elaborate in both builds of every top that lists its file is no kill.
 if [ $clean -eq 0 ]; then
-  for m in 9 4; do
-    if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -GM=$m \
-      -y dv/models --top-module gd_codec -f rtl/gd_codec.f) >"$copy/lint_m$m.log" 2>&1; then
-      finish no-build "$line" - "lint M=$m failed"
-    fi
+  file=$(python3 -c 'import csv,sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1])) if r["id"] == sys.argv[2]))' "$table" "$id")
+  for top in gd_codec gd_lbist; do
+    grep -qx "$file" "$copy/rtl/$top.f" || continue
+    for m in 9 4; do
+      if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -GM=$m \
+        -y dv/models --top-module $top -f rtl/$top.f) >"$copy/lint_${top}_m$m.log" 2>&1; then
+        finish no-build "$line" - "lint $top M=$m failed"
+      fi
+    done
   done
 fi
 
