@@ -7,6 +7,8 @@ PYTHON ?= python3
 
 DESIGN_FILES := -f rtl/gd_codec.f dv/models/fakeram7_256x256.v
 CHECKER_FILES := -f dv/sva/gd_sva.f
+LB_DESIGN_FILES := -f rtl/gd_lbist.f dv/models/fakeram7_256x256.v
+LB_CHECKER_FILES := -f dv/sva/gd_lb_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
 .PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls
@@ -20,22 +22,36 @@ lint:
 	    rtl/gd_lint.vlt $(DESIGN_FILES) $(CHECKER_FILES) 2>&1 | tee build/lint/verilator_m$$m.log; \
 	  slang -Werror --top gd_codec -G M=$$m \
 	    $(DESIGN_FILES) $(CHECKER_FILES) 2>&1 | tee build/lint/slang_m$$m.log; \
+	  echo "lint gd_lbist M=$$m"; \
+	  verilator --lint-only -Wall --top-module gd_lbist -GM=$$m \
+	    rtl/gd_lint.vlt $(LB_DESIGN_FILES) $(LB_CHECKER_FILES) 2>&1 | tee build/lint/lbist_verilator_m$$m.log; \
+	  slang -Werror --top gd_lbist -G M=$$m \
+	    $(LB_DESIGN_FILES) $(LB_CHECKER_FILES) 2>&1 | tee build/lint/lbist_slang_m$$m.log; \
+	  echo "lint gd_chain_mux M=$$m"; \
+	  verilator --lint-only -Wall --top-module gd_chain_mux -GM=$$m rtl/gd_lint.vlt rtl/gd_chain_mux.v \
+	    2>&1 | tee build/lint/mux_verilator_m$$m.log; \
+	  slang -Werror --top gd_chain_mux -G M=$$m rtl/gd_chain_mux.v 2>&1 | tee build/lint/mux_slang_m$$m.log; \
 	done
 
 # ELABORATION
 # Yosys prints loop, driver and frontend findings as warnings, so the log is searched as well.
+ELAB_TOPS := gd_codec:rtl/gd_codec.f gd_lbist:rtl/gd_lbist.f
+
 elab:
 	mkdir -p build/elab
 	for m in $(BUILDS); do \
-	  echo "elab M=$$m"; \
-	  log=build/elab/elab_m$$m.log; \
-	  if ! yosys -q -l $$log \
-	    -p "read_slang --top gd_codec -G M=$$m --blackboxed-module fakeram7_256x256 $(DESIGN_FILES); script syn/elab.ys"; then \
-	    grep -E 'attribute .src|ERROR' $$log | sort -u; exit 1; \
-	  fi; \
-	  if grep -E -i 'warning:|logic loop|conflicting driver|no driver|latch inferred' $$log; then \
-	    echo "elab M=$$m: findings in $$log"; exit 1; \
-	  fi; \
+	  for entry in $(ELAB_TOPS); do \
+	    top=$${entry%%:*}; list=$${entry#*:}; \
+	    echo "elab $$top M=$$m"; \
+	    log=build/elab/$${top}_m$$m.log; \
+	    if ! yosys -q -l $$log \
+	      -p "read_slang --top $$top -G M=$$m --blackboxed-module fakeram7_256x256 -f $$list dv/models/fakeram7_256x256.v; hierarchy -check -top $$top; script syn/elab.ys"; then \
+	      grep -E 'attribute .src|ERROR' $$log | sort -u; exit 1; \
+	    fi; \
+	    if grep -E -i 'warning:|logic loop|conflicting driver|no driver|latch inferred' $$log; then \
+	      echo "elab $$top M=$$m: findings in $$log"; exit 1; \
+	    fi; \
+	  done; \
 	done
 
 # TESTS
@@ -43,6 +59,7 @@ elab:
 # recorded, so that the coverage target reports on it without a second run.
 test:
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_codec_regs.h
+	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_lbist_regs.h
 	$(PYTHON) dv/run_tests.py --keep-coverage
 
 # COVERAGE
@@ -57,7 +74,8 @@ mutants:
 # FORMAL PROOFS AT M = 4
 # Every task has its own work folder and status database, so the tasks run side
 # by side, the longest first. A task passes only with its DONE (PASS) line.
-FORMAL_TASKS := shift_seq:progress diag_decoder:bmc diag_decoder:prove shift_seq:queue
+FORMAL_TASKS := shift_seq:progress lbist:bmc diag_decoder:bmc diag_decoder:prove shift_seq:queue \
+  lbist:reach
 
 formal:
 	rm -rf build/formal

@@ -185,14 +185,17 @@ def ranges(numbers):
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
     parser.add_argument("data", help="merged verilator_coverage data file")
-    parser.add_argument("--files", default="rtl/gd_codec.f")
+    parser.add_argument("--files", action="append",
+                        help="RTL file list, repeatable (default: both tops)")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
     parser.add_argument("--limit", type=float, default=90.0, help="percent, lines and branches")
     parser.add_argument("--details", action="store_true", help="list every missed line and arm")
     args = parser.parse_args()
 
     try:
-        files = rtl_files(args.files)
+        files = []
+        for listing in args.files or ["rtl/gd_codec.f", "rtl/gd_lbist.f"]:
+            files += [name for name in rtl_files(listing) if name not in files]
         points = read_points(args.data)
         exclusions = read_exclusions(args.exclusions, files)
         table = measure(points, files, exclusions)

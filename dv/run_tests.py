@@ -436,8 +436,13 @@ def load_record(stamp):
 
 
 # UNIT TESTBENCHES AND MODEL
+def unit_name(script):
+    folder = os.path.relpath(os.path.dirname(script), os.path.join(ROOT, "dv"))
+    return folder[len("unit/"):] if folder.startswith("unit/") else folder.replace("/", "_")
+
+
 def unit_tests(script, args):
-    unit = os.path.basename(os.path.dirname(script))
+    unit = unit_name(script)
     log = os.path.join(BUILD, "unit_%s.log" % unit)
     env = None
     if args.coverage:
@@ -577,9 +582,11 @@ def main():
     directed = [(test, m, seed) for test in DIRECTED for m in builds
                 for seed in directed_seeds(test, args)
                 if selected(directed_name(test, m, seed), args.filter)]
+    # The logic BIST controller's testbenches follow the unit protocol.
     units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
-    units = [script for script in units
-             if selected(os.path.basename(os.path.dirname(script)), args.filter)]
+    units += [os.path.join(ROOT, "dv", "lbist", "run.sh"),
+              os.path.join(ROOT, "dv", "lbist", "system", "run.sh")]
+    units = [script for script in units if selected(unit_name(script), args.filter)]
     model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
         os.path.join(ROOT, "dv", "model", "*_test.py"))
     run_model = bool(model_files) and selected("model_pytest", args.filter)

@@ -1,5 +1,5 @@
 # CHECKS ON THE ELABORATED DESIGN
-hierarchy -check -top gd_codec
+# The caller runs hierarchy -check with its top first.
 proc
 
 # no latch of any kind
