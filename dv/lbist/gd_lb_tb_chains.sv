@@ -30,6 +30,9 @@ module gd_lb_tb_chains #(
   int cell_chain[MAX_CELLS];
   int cell_cycle[MAX_CELLS];
   int cell_count;
+  int flip_chain[MAX_CELLS];
+  int flip_cycle[MAX_CELLS];
+  int flip_count;
 
   int shifts;
   int captures;
@@ -44,6 +47,7 @@ module gd_lb_tb_chains #(
     stuck_zero = '0;
     stuck_one = '0;
     cell_count = 0;
+    flip_count = 0;
     shifts = 0;
     captures = 0;
     violations = 0;
@@ -73,6 +77,7 @@ module gd_lb_tb_chains #(
     stuck_zero = '0;
     stuck_one  = '0;
     cell_count = 0;
+    flip_count = 0;
   endfunction
 
   // Fault items end at the first zero line.
@@ -103,6 +108,15 @@ module gd_lb_tb_chains #(
           cell_chain[cell_count] = chain;
           cell_cycle[cell_count] = int'(items[i][21:9]);
           cell_count++;
+        end
+        4'd6: begin
+          if (flip_count == MAX_CELLS) begin
+            violation($sformatf("%s has more than %0d inverted cells", file_name, MAX_CELLS));
+            return -1;
+          end
+          flip_chain[flip_count] = chain;
+          flip_cycle[flip_count] = int'(items[i][21:9]);
+          flip_count++;
         end
         default: begin
           violation($sformatf("%s line %0d has unknown kind %0d", file_name, i, items[i][63:60]));
@@ -178,6 +192,8 @@ module gd_lb_tb_chains #(
     if (capture_pulse) capture();
 
     tail = chain_mem[(head+length-1)%length];
+    for (int i = 0; i < flip_count; i++)
+      if (flip_cycle[i] == unload_cycle) tail[flip_chain[i]] = ~tail[flip_chain[i]];
     random_mask = x_source;
     for (int j = active; j < NCH; j++) random_mask[j] = 1'b1;
     for (int i = 0; i < cell_count; i++)

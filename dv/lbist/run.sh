@@ -5,6 +5,8 @@ export PYTHONDONTWRITEBYTECODE=1
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=${BUILD:-$root/build/lbist}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
 seed=${SEED:-1}
 jobs_max=3
 builds=${LBIST_BUILDS:-9 4}

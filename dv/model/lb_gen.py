@@ -36,7 +36,7 @@ def fault_lines(case):
     lines = []
     for item in case.fault_items:
         value = lbist.FAULT_CODES[item["kind"]] << 60 | item["chain"]
-        if item["kind"] == "x_cell":
+        if item["kind"] in lbist.CELL_FAULTS:
             value |= item["cycle"] << 9
         lines.append(f"{value:016x}")
     lines.append(f"{0:016x}")

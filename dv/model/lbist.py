@@ -36,7 +36,8 @@ OCC_ANSWER = 0
 OCC_SILENT = 1
 OCC_STUCK_HIGH = 2
 
-FAULT_CODES = {"x_chain": 1, "stuck0": 2, "stuck1": 3, "x_cell": 5}
+FAULT_CODES = {"x_chain": 1, "stuck0": 2, "stuck1": 3, "x_cell": 5, "flip_cell": 6}
+CELL_FAULTS = ("x_cell", "flip_cell")
 
 TABLE_FILE = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))),
                           "rtl", "include", "gd_lb_tables.vh")
@@ -204,6 +205,7 @@ class Faults:
         self.stuck0 = 0
         self.stuck1 = 0
         self.x_cells = {}  # unload cycle -> chains
+        self.flip_cells = {}  # unload cycle -> chains
         for item in items:
             kind = item["kind"]
             bit = 1 << item["chain"]
@@ -216,6 +218,9 @@ class Faults:
             elif kind == "x_cell":
                 cycle = item["cycle"]
                 self.x_cells[cycle] = self.x_cells.get(cycle, 0) | bit
+            elif kind == "flip_cell":
+                cycle = item["cycle"]
+                self.flip_cells[cycle] = self.flip_cells.get(cycle, 0) | bit
             else:
                 raise ModelError(f"unknown fault kind {kind}")
 
@@ -259,6 +264,7 @@ class Chains:
         unknown = self.faults.x_chains | (self.all & ~self.active)
         if self.since_capture is not None:
             unknown |= self.faults.x_cells.get(self.since_capture, 0)
+            tail ^= self.faults.flip_cells.get(self.since_capture, 0)
             self.since_capture += 1
         tail = (tail & ~self.faults.stuck0) | self.faults.stuck1
         unknown &= ~(self.faults.stuck0 | self.faults.stuck1)
@@ -797,6 +803,8 @@ def run_program(config, memory, faults=None):
 # CASE DESCRIPTION
 # Keys beyond the shared contract:
 #   name      case name, default the file name without .json
+#   faults    may also hold {"kind": "flip_cell", "chain", "cycle"}, which inverts the chain's tail
+#             bit in that unload cycle of every unload (faults.hex kind 6, cycle in [21:9])
 #   no_last   the last listed phase has no last-phase flag, and the records are placed to end at
 #             word 255, so the next header read is of word 256 (start_address is then computed)
 #   check     the model's own prediction must match, or the writer refuses the case. Any of
@@ -841,6 +849,8 @@ class Case:
                 raise ModelError(f"fault kind {item.get('kind')}")
             if not 0 <= item["chain"] < nch:
                 raise ModelError(f"fault chain {item['chain']}")
+            if item["kind"] in CELL_FAULTS and not 0 <= item["cycle"] < 8192:
+                raise ModelError(f"fault cycle {item['cycle']}")
         self.faults = Faults(self.fault_items)
         self.no_last = bool(description.get("no_last", False))
         self.check = description.get("check", {})

@@ -130,10 +130,10 @@ def test_weight_density():
 
 
 # MISR CANCELLATION
-def closest_columns(table):
+def closest_columns(table, chains=511):
     best = None
-    for a in range(511):
-        for b in range(a + 1, 511):
+    for a in range(chains):
+        for b in range(a + 1, chains):
             distance = (table.column(a) ^ table.column(b)).bit_count()
             if best is None or distance < best[0]:
                 best = (distance, a, b)
@@ -150,6 +150,42 @@ def test_closest_columns_do_not_cancel(table, gap):
         for cycle in range(SPAN):
             signature = lbist.misr_step(signature, compactor.word(errors.get(cycle, 0)))
         assert signature != 0, (first, second, gap)
+
+
+# Gap from the first inverted cell to the second, None for L - 1
+INVERTED_CELL_GAPS = {"lb3_adjacent": 1, "lb3_distant": None, "lb3_same_cycle": 0, "m4_lb3_adjacent": 1,
+                      "m4_lb3_distant": None}
+
+
+@pytest.mark.parametrize("name", sorted(INVERTED_CELL_GAPS))
+def test_inverted_cells_change_the_signature(table, name):
+    case = lbist.load_case(os.path.join(CASES, name + ".json"))
+    length = case.config.length
+    assert [item["kind"] for item in case.fault_items] == ["flip_cell", "flip_cell"]
+    (first, early), (second, late) = [(item["chain"], item["cycle"]) for item in case.fault_items]
+    assert (first, second) == closest_columns(table, lbist.chains_of(case.m))
+    gap = INVERTED_CELL_GAPS[name]
+    assert late - early == (length - 1 if gap is None else gap)
+    assert all(phase["mask"] is None and phase["cells"] is None for phase in case.phases)
+
+    free = lbist.Controller(case.config, case.memory, None, case.build).run()
+    faulty = case.run()
+    assert free.passed and [phase["golden"] for phase in case.phases] == free.signatures
+    assert faulty.failing == len(case.phases) and not faulty.unknown_phases
+
+    # Compactor and MISR are linear, so the flips add the signature of their own error stream.
+    compactor = lbist.Compactor(table, 511)
+    errors = {early: 1 << first}
+    errors[late] = errors.get(late, 0) ^ (1 << second)
+    for phase, clean, seen in zip(case.phases, free.signatures, faulty.signatures):
+        difference = 0
+        for _ in range(phase["patterns"]):
+            for cycle in range(length):
+                difference = lbist.misr_step(difference, compactor.word(errors.get(cycle, 0)))
+        assert difference != 0
+        assert seen != clean and seen ^ clean == difference
+    assert faulty.first_signature == faulty.signatures[0]
+    assert faulty.last_signature == faulty.signatures[-1]
 
 
 # CIRCUIT UNDER TEST
