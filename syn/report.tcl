@@ -61,8 +61,16 @@ report_checks -path_delay max -path_group reset_fanout -digits 1 -format end
 
 # INTERNAL PATHS
 puts "worst register to register setup path"
-report_checks -path_delay max -from [all_registers] -to [all_registers] -digits 1 -format end
-puts "worst setup path into the funnel"
-report_checks -path_delay max -to [get_cells {u_stream_fe.funnel_q*}] -digits 1
-puts "worst setup path into the diagnosis decoder"
-report_checks -path_delay max -to [get_cells {u_diag_decoder.*}] -digits 1 -format end
+report_checks -path_delay max -path_group clk -from [all_registers] -to [all_registers] -digits 1 \
+  -format end
+if {$::env(DESIGN_NAME) eq "gd_codec"} {
+  puts "worst setup path into the funnel"
+  report_checks -path_delay max -to [get_cells {u_stream_fe.funnel_q*}] -digits 1
+  puts "worst setup path into the diagnosis decoder"
+  report_checks -path_delay max -to [get_cells {u_diag_decoder.*}] -digits 1 -format end
+} else {
+  puts "worst setup path into the chain inputs"
+  report_checks -path_delay max -path_group clk -to [get_cells {u_prpg.*}] -digits 1 -format end
+  puts "worst setup path into the compactor and MISR"
+  report_checks -path_delay max -path_group clk -to [get_cells {u_misr.*}] -digits 1 -format end
+}

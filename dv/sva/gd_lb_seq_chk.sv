@@ -1,6 +1,7 @@
 // Bound assertions of the logic BIST sequencer and of chain ownership at the controller pins.
 module gd_lb_seq_chk #(
-    parameter integer M = 9
+    parameter integer M = 9,
+    parameter integer RUN_CONFIG_W = 1
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -31,7 +32,8 @@ module gd_lb_seq_chk #(
     input logic        seq_cmp_valid,
     input logic        seq_cmp_fail,
     input logic        seq_run_end,
-    input logic        seq_run_complete
+    input logic        seq_run_complete,
+    input logic [RUN_CONFIG_W-1:0] run_config
 );
 
   `include "gd_lb_params.vh"
@@ -70,6 +72,19 @@ module gd_lb_seq_chk #(
       window_ref     <= reg_window;
     end
   end
+
+  // RESET STATE OF THE RUN CONFIGURATION
+  // Until the first start after a reset the captured configuration must read as reset, so the
+  // idle controller leaves reset in one known state.
+  logic started_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else if (start_ok) started_q <= 1'b1;
+  end
+
+  a_run_config_reset :
+  assert property (!started_q |-> run_config == '0);
 
   // REFERENCE SCHEDULE STATE
   logic [   GAP_W-1:0] gap_q;  // cycles since the last shift decision, saturating
@@ -368,7 +383,8 @@ endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind gd_lb_seq gd_lb_seq_chk #(
-    .M(M)
+    .M(M),
+    .RUN_CONFIG_W(LB_NCH + LB_ADDR_W + LB_LEN_W + 1 + LB_CAD_W + LB_WIN_W)
 ) u_lb_seq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -399,7 +415,8 @@ bind gd_lb_seq gd_lb_seq_chk #(
     .seq_cmp_valid   (seq_cmp_valid),
     .seq_cmp_fail    (seq_cmp_fail),
     .seq_run_end     (seq_run_end),
-    .seq_run_complete(seq_run_complete)
+    .seq_run_complete(seq_run_complete),
+    .run_config      ({active_q, start_addr_q, length_m2_q, length_one_q, cadence_m1_q, window_m1_q})
 );
 
 bind gd_lbist gd_lb_own_chk u_lb_own_chk (
