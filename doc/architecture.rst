@@ -90,3 +90,71 @@ Sizes
    * - fail log
      - 64 × 53 bits
      - flops
+
+Logic BIST controller
+---------------------
+
+``gd_lbist`` is a second top that tests the same chains in the field. It has
+its own file list (``rtl/gd_lbist.f``) and reuses the codec's SRAM wrapper,
+capture handshake and reset synchronizers. ``gd_chain_mux`` sits between the
+two blocks and the chains. Its ports, registers and schedule are specified in
+``doc/lbist_interface.rst``.
+
+::
+
+   APB ◄──► gd_lb_regs ◄──── results, status, irq
+               │ program words (idle only)
+               ▼
+            gd_lb_prog ──► phase registers: seed, count, golden, weights, mask, cells
+               │                  │                        │            │
+               ▼                  ▼                        ▼            ▼
+            gd_lb_seq ──────► gd_lb_prpg ──► lb_scan_in    gd_lb_xmask ──► gd_lb_misr ──► compare
+   lb_capture_req/ack ◄──► gd_capture_hs      lb_shift_en       ▲
+   lb_chain_sel, lb_req_sel                                     │
+   lb_scan_out ─────────────────────────────────────────────────┘
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``gd_lb_regs``
+     - APB4 slave, configuration, control, sticky errors, results, program
+       staging, interrupt, in the register reset domain
+   * - ``gd_lb_prog``
+     - one ``fakeram7_256x256``, APB access while idle, record fetch at one
+       word per clock, phase registers, program errors
+   * - ``gd_lb_prpg``
+     - 64-bit PRPG, phase shifter with four outputs per chain, weight select,
+       registered chain inputs
+   * - ``gd_lb_seq``
+     - phases, patterns and shifts under the cadence, capture window and limit,
+       abort, stop on fail, end of run, chain ownership
+   * - ``gd_lb_xmask``
+     - inactive chains, phase mask and eight masked cells, decoded a clock
+       ahead
+   * - ``gd_lb_misr``
+     - 511-to-64 space compactor in two registered stages, MISR, golden compare
+   * - ``gd_chain_mux``
+     - gives the chain inputs, shift enable and capture request to the codec or
+       the controller
+
+We chose these points of the design:
+
+- The phase shifter and the compactor columns are generated constant tables
+  (``rtl/include/gd_lb_tables.vh``, from ``gd_lb_tables.py`` beside it). The
+  generator checks that any two of the 2,044 phase shifter outputs are at
+  least 8,192 shifts apart and that no two columns cancel in the MISR within
+  8,192 unload cycles. A weight-3 output of a Galois LFSR repeats itself one
+  shift later in most of its neighbours, so a random choice fails, and the
+  generator places each output greedily away from the outputs already chosen.
+- The next header is read in the compare cycle, so a fetch costs k + 1 clocks
+  for k optional words, at most 10.
+- A capture begins on the cadence slot after the last load shift. A pattern
+  then takes L · cadence + W + 1 clocks at every cadence, which keeps the
+  schedule a simple function of the configuration.
+- The handshake open flop that holds ``lb_req_sel`` lives in the sequencer on
+  the handshake's own reset, so a controller reset alone never withdraws a
+  raised request.
+- The results and the owned-run flag live in the register domain. A run that a
+  register reset aborted writes nothing when it ends.

@@ -168,3 +168,119 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
        X-mask last uses the vector one clock after that decision.
      - ``stream_boundary_n``, ``stream_boundary_x`` and their ``m4_`` cases,
        ``a_active_at_open`` in the front end checker
+
+Logic BIST controller
+---------------------
+
+The controller's plan was reviewed before design work by a reviewer who had
+only the requirements, the plan and the codec's rules it reuses (rows LB-1 to
+LB-4, all fixed in the plan). The specification written from the plan,
+``doc/lbist_interface.rst``, was then reviewed the same way, with the
+requirements and the plan (rows LB-5 to LB-11). Its fixes are in the
+specification. Case names refer to ``dv/tests/cases/lbist/`` and directed tests
+to ``dv/lbist/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LB-1
+     - Run 1 passes. Software starts run 2 and polls done, or takes the
+       interrupt, and reads done and pass from run 1 while run 2 runs. A
+       system reset then cuts run 2, and the results read started, done and
+       pass.
+     - high
+     - Accepting a start clears done, pass, the counts, the signatures and the
+       run's error flags on the same clock. Only the end of a run sets done.
+     - ``dir_lb1_pass`` then ``dir_lb1_fault`` polled from the first clock
+       (``lb1_poll``), and ``dir_lb1_cut`` read after a controller reset
+       (``lb1_reset_cut``)
+   * - LB-2
+     - The acknowledge is stuck high at a capture. The request never rises,
+       a limit counted from the request never starts, an abort waits for a
+       shift boundary that never comes, and only ``rst_n`` recovers the block.
+     - high
+     - The 4,096-clock limit counts from the capture point and from the start's
+       wait. An abort during a capture whose request has not risen ends the run
+       at once.
+     - ``lb2_start_stuck``, ``dir_lb2_capture`` (``lb2_capture_stuck``),
+       ``ack_stuck_high``, ``abort_start_wait``, ``abort_missing_ack`` and the
+       register reset during the wait in ``lb2_capture_stuck``
+   * - LB-3
+     - Columns {3, 17, 40} and {4, 18, 41}: chain a fails in unload cycle k and
+       chain b in k + 1. The MISR shifts the first error onto the second and
+       they cancel, so the phase passes.
+     - high
+     - The column generator rejects every pair where one column is the other
+       stepped d times by the MISR, for d from 1 to 8,192.
+     - the generator's own check, the independent check in
+       ``dv/model/test_lbist.py``, and the cases ``lb3_adjacent``,
+       ``lb3_distant``, ``lb3_same_cycle`` and their ``m4_`` twins
+   * - LB-4
+     - A controller reset two clocks after ``lb_capture_req`` rises, or a run
+       ending at the limit, withdrew the request. A clock controller that had
+       latched it captured in the next run's first load.
+     - high
+     - The handshake is reset only by both resets. ``gd_chain_mux`` has a
+       request select that stays with the controller while its handshake is
+       open. After any reset and at every start, no shift and no request until
+       the handshake is idle.
+     - ``lb4_reset_hs`` at latency 0, 1 and 20 with a start in the first cycle
+       after the reset, ``lb4_limit_late``, the testbench's every-clock request
+       rules, the system test's reset cases, the proof in
+       ``dv/formal/gd_lbist.sby``
+   * - LB-5
+     - Both resets while the acknowledge is high, the acknowledge held past the
+       release, and a start in the first cycle after. The synchronizer is
+       cleared by the reset, so the handshake reads idle and the first load
+       shifts while the clock controller still captures.
+     - medium
+     - The specification requires the clock controller to be reset with both
+       resets, as the codec's does.
+     - none, it is a rule for the integrator
+   * - LB-6
+     - A run ends at the limit with its request still raised. Software hands
+       the chains to the codec, whose request the mux does not pass while
+       ``lb_req_sel`` is high, and nothing shows software why.
+     - medium
+     - ``STATUS`` bit 16 shows ``lb_req_sel``, and software must see it low
+       before the codec uses the clock controller again.
+     - ``reg_refused``, ``lb2_capture_stuck``
+   * - LB-7
+     - The plan asserts the resets asynchronously, the specification after
+       three clocks. With ``clk`` stopped at the reset, the outputs would hold.
+     - medium
+     - No change. Assertion stays synchronous, as in the codec, so that neither
+       domain sees the other half cleared. The specification requires ``clk``
+       to run while a reset pin is low.
+     - the reset tests check the outputs from the first cycle of each reset
+   * - LB-8
+     - A phase of 2^24 patterns: ``PATTERN`` wraps to 0 at its last capture.
+     - low
+     - ``PATTERN`` is specified modulo 2^24.
+     - none, a full run takes about 3·10^8 clocks
+   * - LB-9
+     - ``lb_req_sel`` was given as "request high or acknowledge not yet fallen"
+       and as an OR of flops, which differ by one clock.
+     - low
+     - It falls in the cycle after the handshake completes.
+     - the every-clock rule in the testbench and the system test
+   * - LB-10
+     - A ``PROG_CMD`` in the last cycle before a controller reset, with the
+       macro access registered in the controller domain, is lost.
+     - low
+     - The macro is accessed in the access cycle, and the staging registers are
+       loaded by the register domain.
+     - no test places the access in that cycle (listed in the known issues)
+   * - LB-11
+     - A register reset aborts a run, and a later ``CTRL`` abort while the run
+       still completes would set the aborted flag that the register reset
+       forbids.
+     - low
+     - A run that a register reset aborted records nothing more.
+     - ``lb2_capture_stuck`` (register reset during the wait)

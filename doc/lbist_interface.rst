@@ -170,12 +170,15 @@ The mux is combinational. Its only parameter is ``M``.
 
 ``lb_chain_sel`` is high from the cycle after a start is accepted until the
 run has ended, which includes its last shift and its last handshake.
-``lb_req_sel`` is high while ``lb_chain_sel`` is high or the controller's
-handshake is open (its request is high, or it has dropped and the
-synchronized acknowledge has not yet fallen). A raised request is therefore
-never withdrawn from the clock controller by a change of owner.
+``lb_req_sel`` is high while ``lb_chain_sel`` is high, the controller's
+request is high or its release is pending, so it falls in the cycle after the
+handshake completes. A raised request is therefore never withdrawn from the
+clock controller by a change of owner. ``STATUS`` shows ``lb_req_sel``, and
+software must see it low before the codec uses the clock controller again, for
+example after a run that ended at the limit.
 
-Software must not start a test while the tester runs a codec stream. While
+Software must not start a test while the tester runs a codec stream or the
+codec's capture handshake is open. While
 ``lb_chain_sel`` is high the codec's shift enable must be low, and while
 ``lb_req_sel`` is high the codec's capture request must be low.
 
@@ -328,7 +331,8 @@ Shift rule
 ~~~~~~~~~~
 
 ``since`` counts the cycles since the last shift decision. It is 1 in the
-cycle after a shift decision, saturates at 8, and is 8 after a reset. A shift
+cycle after a shift decision, saturates at 8, and is 8 after a reset and from
+the cycle after a start is accepted. A shift
 or the beginning of a capture may be decided in a cycle only if ``since`` ≥
 cadence. A shift decided in cycle s drives ``lb_scan_in`` and ``lb_shift_en``
 in cycle s + 1, so the shifts of one load follow each other at exactly
@@ -390,8 +394,9 @@ exactly L · cadence + W + 1 clocks from its first shift decision to the next
 pattern's first shift decision. At cadence 1 the chains shift on every clock
 of a load.
 
-Flush and compare. The flush takes L shifts under the shift rule from the end
-of the last capture. The last flush shift is decided in cycle s_f. Its word
+Flush and compare. The flush takes L shifts, decided like the shifts of a load
+after the last capture (from cycle a + W + 1, or from the cycle after a late
+handshake completes). The last flush shift is decided in cycle s_f. Its word
 enters the MISR at the end of cycle s_f + 3, and the compare is made in cycle
 c = s_f + 4. The compare counts the phase as run. If the signature differs
 from the golden signature it counts a failing phase and, for the first
@@ -399,7 +404,8 @@ failing phase of the run, keeps its number and signature. The last signature
 is kept for every phase. If the phase has the last-phase flag, or stop on fail
 is set in ``CTRL`` in cycle c and the signature differs, the run ends in cycle
 c. Otherwise the next
-header is read in cycle c.
+header is read in cycle c. A header that is not read, because the run ends,
+raises no program error.
 
 Clock-controller limit
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -440,8 +446,10 @@ Errors
 ------
 
 Each error sets its bit in ``ERR`` and the same run error flag in ``RESULT``
-in the cycle named here. A run that ends for several reasons in one cycle
-sets every flag that applies.
+at the end of the cycle named here, so a read reads it as set from the next
+cycle. A run that ends for several reasons in one cycle sets every flag that
+applies. An abort pending in a cycle means that nothing is read in it, so a
+zero seed or a read of word 256 in that cycle is not seen.
 
 .. list-table::
    :header-rows: 1
@@ -509,11 +517,11 @@ transfer takes two clocks.
      - RO
      - [0] busy, [3:1] state (0 idle, 1 start wait, 2 fetch, 3 shift, 4
        capture, 5 flush, 6 drain and compare, 7 ending after an abort), [15:8]
-       phase number
+       phase number, [16] ``lb_req_sel``
    * - 0x014
      - ``PATTERN``
      - RO
-     - [23:0] captures begun in the current phase
+     - [23:0] captures begun in the current phase, modulo 2^24
    * - 0x018
      - ``ERR``
      - W1C
@@ -553,10 +561,20 @@ transfer takes two clocks.
      - RW
      - bits [32i + 31 : 32i] of the staged word (0)
 
-Busy is high while a run is active. The phase number is the number of the
-phase in the run, from 0, and advances at the end of each compare that does
-not end the run. ``PATTERN`` returns to 0 when a phase's header is read and
-advances at the end of the cycle in which a capture begins.
+Busy is high while a run is active. The state field is for software to watch
+a run, and is not part of the cycle-exact schedule. It reads 0 exactly when
+busy is low. The phase number is the number of the phase in the run, from 0,
+and advances at the end of each compare that does not end the run.
+``PATTERN`` returns to 0 when a phase's header is read and advances at the end
+of the cycle in which a capture begins. Both return to 0 when a start is
+accepted and keep their values after a run ends. Phases run, failing phases,
+the first failing phase and both signatures are updated at the end of each
+compare cycle, so software can watch them and a run cut by a controller reset
+keeps what its compares recorded.
+
+A field acts only if its byte lane is strobed. The start and abort bits are in
+byte lane 0, and a ``CTRL`` write without ``pstrb[0]`` neither starts nor
+aborts.
 
 Control
 ~~~~~~~
@@ -567,6 +585,10 @@ Control
   flags, phases run, failing phases, the first failing phase, and both
   signatures. Only the end of a run sets done. Started is cleared only by
   ``presetn``. ``ERR`` is cleared only by software and ``presetn``.
+- A start accepted in the last cycle before a controller reset leaves the
+  results started and not done, and ``lb_chain_sel`` stays low.
+- A run that a register reset aborted records nothing more. A ``CTRL`` abort
+  written while it still completes is accepted and changes nothing.
 - A ``CTRL`` write with bits 0 and 1 both set, with bit 0 set while a run is
   active, or with bit 0 or 1 set while the controller is in reset, is refused
   with PSLVERR and changes nothing. An abort while no run is active is
@@ -584,6 +606,11 @@ Software writes a word by writing the eight ``PROG_DATA`` registers and then
 ``PROG_CMD`` with bit 0, which writes the staged word at ``PROG_ADDR``. A
 ``PROG_CMD`` write with bit 1 reads the word at ``PROG_ADDR`` into the eight
 ``PROG_DATA`` registers, and a read of them in any later transfer returns it.
+The macro is accessed in the access cycle t of the ``PROG_CMD`` write, and a
+read loads the staging registers at the end of cycle t + 1, before any later
+transfer, so a ``PROG_DATA`` write in the next transfer replaces the word read.
+A ``PROG_CMD`` accepted in the last cycle before a controller reset completes
+normally.
 With bit 2 set, ``PROG_ADDR`` increments by one (255 wraps to 0) after the
 access. A ``PROG_CMD`` write with neither bit 0 nor bit 1 has no effect.
 
@@ -619,8 +646,10 @@ Resets
 Both reset inputs are active low. Each passes a three-flop synchronizer, so
 assertion and release both take effect three clocks after the pin changes,
 and the logic behind it is in reset from then until three clocks after the
-release. A reset pulse must last at least three clocks, and at power-up both
-pins must be held low for at least three clocks with ``clk`` running. From the
+release. Assertion is synchronous on purpose, so that neither domain can see
+the other half cleared, and ``clk`` must run while a pin is low. A reset pulse
+must last at least three clocks, and at power-up both pins must be held low
+for at least three clocks with ``clk`` running. From the
 first cycle after the release every output is known.
 
 ``rst_n`` alone resets the controller: fetch, phase registers, sequencer,
@@ -641,8 +670,9 @@ in reset completes with PSLVERR, reads 0 and has no effect. A transfer in the
 first cycle after the reset sees the reset values, and a start there is
 refused if the aborted run is still active.
 
-The capture handshake is reset only when ``rst_n`` and ``presetn`` are
-asserted together. After any reset, and at every start, the controller makes
+The capture handshake, with its acknowledge synchronizer, is reset only when
+``rst_n`` and ``presetn`` are asserted together. The clock controller must be
+reset with them, so that its acknowledge is low when they end. After any reset, and at every start, the controller makes
 no shift and raises no request until the handshake is idle. The program
 memory is never reset, and its contents are undefined at power-up.
 
@@ -661,5 +691,11 @@ signature can be predicted. It is not part of the controller.
   ``c(j, k)`` is 1 when (5j + 3k) mod 7 is 0. All chains use the values from
   before the capture.
 - An X source on a chain, or on one cell (chain and unload cycle), drives a
-  fresh random bit at the tail. A chain at or above N drives random bits.
+  fresh random bit at the tail. A chain at or above N drives random bits. The
+  unload cycle of a cell counts the shifts since the last capture.
 - A stuck-at fault holds a chain's tail at 0 or 1.
+- An inverted cell (chain and unload cycle) inverts the chain's tail bit in
+  that unload cycle of every unload.
+- X sources and stuck-at faults act on the tail output only. The chain
+  contents and the capture are not affected.
+- A phase whose signature takes in an unmasked X is counted as failing.

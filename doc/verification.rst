@@ -356,12 +356,26 @@ checker, so the simulations check it at M = 9 as well.
    * - ``gd_shift_seq.sby`` task ``progress``
      - a head entry other than capture pops within its bound (L ≤ 2)
      - bounded, depth 22
+   * - ``gd_lbist.sby`` task ``bmc``
+     - at the ports of ``gd_lbist``: ``lb_req_sel`` is high whenever
+       ``lb_capture_req`` is, the request falls only after the acknowledge
+       has been high for two clocks (except after both resets), and
+       ``lb_shift_en`` is never high while ``lb_chain_sel`` is low, with free
+       APB traffic and resets
+     - bounded, depth 60
+   * - ``gd_lbist.sby`` task ``reach``
+     - the same environment reaches a start, a request, its fall and the end
+       of a run, so the assumptions are not contradictory
+     - cover, depth 60
 
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line RTL faults drawn once with
-``shuf`` by ``dv/mutants/draw.py``, half of them in control logic. They are
+``dv/mutants/table.csv`` holds 30 one-line RTL faults of the codec drawn once
+with ``shuf`` by ``dv/mutants/draw.py``, half of them in control logic, and 15
+rows over the logic BIST units added by a later draw (``draw.py --add 15
+--list rtl/gd_lbist.f``), which runs each against the controller's tests at
+M = 4. They are
 deliberate test bugs. ``make mutants`` applies each to a copy of the tree and
 runs the test named in its row, after checking that the test passes on the
 unmutated copy. A mutant is killed when its test fails or the cycle watchdog
@@ -441,3 +455,75 @@ gls`` were run in full and passed. The layout runs were made one by one with
 the config and SDC of ``make pnr`` and read with ``syn/pnr_report.py``. The
 target itself ran end to end for ``gd_bch_compactor`` only. The README gives
 the figures of every run and lists the runs that did not finish.
+
+Logic BIST controller
+---------------------
+
+The controller is verified the same way, from ``doc/lbist_interface.rst``
+alone. The model (``dv/model/lbist.py``) simulates the schedule one clock at a
+time, with the testbench's clock-controller model, and predicts every shift
+and its chain inputs, every request, the end cycle and every result register.
+It computes the golden signatures of a program by a fault-free run. The case
+writer ``dv/model/lb_gen.py`` turns a JSON case in ``dv/tests/cases/lbist/``
+into ``setup.hex``, ``program.hex``, ``faults.hex``, ``shifts.hex``,
+``requests.hex`` and ``result.hex``.
+
+The testbench (``dv/lbist/``) loads the program over APB, starts the run and
+compares every ``lb_shift_en`` cycle and ``lb_scan_in`` bit, every request
+rise, the end cycle and the registers with the model's files. Its chain model
+implements the specification's circuit-under-test model with X chains, X
+cells, inverted cells and stuck-at tails, and drives fresh random bits for X
+sources and chains at or above N, so a masked X that leaked into the MISR
+would fail the test. On every clock it checks the ``lb_req_sel`` rule, that
+the request never falls before the synchronized acknowledge rose, that a
+capture begins only while the handshake is idle, that the chains never shift
+during a handshake, and that the chain outputs are low during a controller
+reset.
+
+``dv/lbist/run.sh`` builds both sizes, writes the cases and runs every case and
+directed test. ``LBIST_BUILDS`` and name filters select a subset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - tests
+   * - one and many phases
+     - one-phase pass, every flag combination, 256 reseed-only phases, a
+       failing then a passing phase, stop on fail
+   * - sizes
+     - N = 32, 33, 511 (and 1 to 15 at M = 4), L = 1, 2, 8,192, cadence 1 to
+       8 with one signature, weight density over at least 65,536 load shifts
+       with all seven codes
+   * - X and faults
+     - X on a masked chain and on eight masked cells on several seeds, the
+       same X unmasked failing, a stuck-at tail failing in the right first
+       phase, two inverted cells on the closest pair of columns in the same,
+       adjacent and distant unload cycles
+   * - abort and errors
+     - abort in the start wait, fetch, shift, capture (at its first cycle, in
+       progress and late), flush, drain and compare, each program error alone
+       and meeting an abort, late, missing and stuck acknowledges, the limit at
+       its edge
+   * - registers
+     - ``reg_reset``, ``reg_refused``, ``reg_w1c``, ``reg_irq``
+   * - review findings
+     - ``lb1_poll``, ``lb1_reset_cut``, ``lb2_start_stuck``,
+       ``lb2_capture_stuck``, ``lb4_reset_hs`` at latency 0, 1 and 20,
+       ``lb4_limit_late``, ``lb4_midrun`` (a controller reset and a register
+       reset alone in shift, capture and compare, with an APB access in the
+       first cycle after each), ``lb4_prog_access``
+
+The system test (``dv/lbist/system/``) puts ``gd_codec``, ``gd_lbist`` and
+``gd_chain_mux`` on one set of chains and one clock controller, with the
+mux checker. Each of its eight tests runs a codec vector case, a controller
+run and the codec case again, each against its model, at M = 4 and M = 9, and
+three of them reset the controller in mid-run before the second codec case.
+The codec's and the controller's capture functions are the same, so one chain
+model serves both.
+
+The model's own tests (``dv/model/test_lbist.py``) check the tables with code
+of their own (independent phase shifter outputs, their separation, the
+compactor columns and the MISR cancellation rule), each weight's density, the
+pattern length L · cadence + W + 1 at every cadence and the independence of the
+signature from cadence, window and latency.
