@@ -45,6 +45,10 @@ DIRECTED = (
     "capture_edge_lat20",
 )
 
+# The controller's scripts build two testbenches each and run every case in one
+# step, so they get a multiple of the step time.
+UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4}
+
 # These pick their reset point from the seed, so they run on four seeds from --seed.
 SEEDED = ("codec_reset", "apb_reset", "handshake_reset", "mode_apb_reset")
 SEED_COUNT = 4
@@ -448,7 +452,8 @@ def unit_tests(script, args):
     if args.coverage:
         env = dict(os.environ, BUILD=os.path.join(COVERAGE, "unit_" + unit),
                    COVERAGE_DATA=os.path.join(COVERAGE, "data"))
-    code, seconds = run(["bash", script], log, args.timeout, env)
+    timeout = args.timeout * UNIT_TIMEOUT_SCALE.get(unit, 1)
+    code, seconds = run(["bash", script], log, timeout, env)
     results = []
     for line in read_lines(log):
         match = re.match(r"^(PASS|FAIL) ([^\s:]+):?(.*)$", line)
@@ -456,7 +461,7 @@ def unit_tests(script, args):
             results.append(Result(match.group(2), match.group(1) == "PASS", match.group(3).strip(),
                                   seconds))
     if code is None:
-        results.append(Result("unit_" + unit, False, "time-out after %d s" % args.timeout, seconds))
+        results.append(Result("unit_" + unit, False, "time-out after %d s" % timeout, seconds))
     elif not results:
         results.append(Result("unit_" + unit, False, "no PASS or FAIL line, see %s" % log, seconds))
     elif code != 0 and all(result.passed for result in results):
