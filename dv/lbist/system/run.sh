@@ -103,7 +103,20 @@ verilate() {
     fi
   done
   rm -rf "$folder.before"
-  make -C "$folder" -f Vgd_lbist_sys_tb.mk -j "$jobs"
+  # Generated files above 2 MB are compiled without optimization, because -Os
+  # spends minutes on them and they are not where the simulation spends its time.
+  local rules="$folder/large_files.mk"
+  : >"$rules"
+  local source
+  for source in "$folder"/*.cpp; do
+    case $source in *__Slow.cpp) continue ;; esac
+    if [ "$(stat -c %s "$source")" -gt 2097152 ]; then
+      local object
+      object=$(basename "${source%.cpp}.o")
+      printf '%s: OPT_FAST = -O0\n%s: VK_PCH_I_FAST = -include Vgd_lbist_sys_tb__pch.h\n' "$object" "$object" >>"$rules"
+    fi
+  done
+  MAKEFILES="$rules" make -C "$folder" -f Vgd_lbist_sys_tb.mk -j "$jobs"
 }
 
 # VECTORS
