@@ -402,9 +402,14 @@ tasks run side by side, and ``.ci/run`` runs them beside the other targets.
 
    * - run
      - wall time
-   * - ``.ci/run`` in a fresh clone, pinned to two cores
+   * - ``.ci/run`` in a fresh clone, six cores, with the controller
+     - 50 min 43 s (four layout runs and a second CI run shared the host)
+   * - ``.ci/run`` in a fresh clone, pinned to two cores, with the controller
+     - not measured (two runs were stopped beside the layout runs, after 33
+       and 36 minutes in ``make test``)
+   * - ``.ci/run`` in a fresh clone, pinned to two cores, codec only
      - 30 min 38 s (other builds ran on the remaining cores)
-   * - ``.ci/run`` in a fresh clone, eight cores
+   * - ``.ci/run`` in a fresh clone, eight cores, codec only
      - 16 min 32 s (a layout run used four of the cores)
 
 Sign-off runs outside CI
@@ -427,7 +432,8 @@ CI run allows or needs the flow's PDK files.
    * - ``make synth``
      - synthesis and timing of the full build at 2.78 ns before placement,
        and a second, hierarchical synthesis that only counts cells and flops
-       per unit
+       per unit. ``make synth GD_TOP=gd_lbist`` does the same for the logic
+       BIST controller at M = 9
    * - ``make pnr``
      - the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, for
        ``gd_codec`` at M = 4 and for ``gd_diag_decoder``, ``gd_dict_store``,
@@ -450,11 +456,14 @@ CI run allows or needs the flow's PDK files.
        the reset values. The bound checkers and cover points read RTL
        internals, so they are not part of either netlist run.
 
-For this state of the design, ``make crosscheck``, ``make synth`` and ``make
-gls`` were run in full and passed. The layout runs were made one by one with
-the config and SDC of ``make pnr`` and read with ``syn/pnr_report.py``. The
-target itself ran end to end for ``gd_bch_compactor`` only. The README gives
-the figures of every run and lists the runs that did not finish.
+For this state of the design, ``make gls`` and ``make synth
+GD_TOP=gd_lbist`` were run and passed. ``make crosscheck`` and the codec's
+``make synth`` were run before the one-line change to the fail log's ready,
+which the decoder unit testbench of the cross-check does not contain. The
+layout runs were started by ``make pnr`` with the current SDC. The runs of
+``gd_codec`` at M = 4 and ``gd_shift_seq`` finished and passed, and the other
+four were still routing when the work stopped, so the README gives their
+figures from earlier runs. The controller has no layout run.
 
 Logic BIST controller
 ---------------------
