@@ -43,6 +43,10 @@ DIRECTED = (
     "capture_edge_lat0",
     "capture_edge_lat1",
     "capture_edge_lat20",
+    "dict_write_reset_sweep",
+    "capture_edge_sweep",
+    "mode_apb_reset_sweep",
+    "handshake_reset_sweep",
 )
 
 # The controller's scripts build two testbenches each and run every case in one

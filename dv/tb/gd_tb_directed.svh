@@ -2138,6 +2138,536 @@
     end
   endtask
 
+  // RESET SWEEPS
+  // Each sweep counts cycles from the open cycle of the stream it cuts. The
+  // stream is started just after a rising edge, so that cycle is cycle 0, and a
+  // pin set in the middle of cycle t is first sampled by the edge that ends it.
+  int item_sizes[$];
+  int item_cycles[$];
+  bit sample_plan[$];
+
+  function automatic string after_t(input int offset);
+    return $sformatf("%s%0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  endfunction
+
+  function automatic void push_item(input int size);
+    item_sizes.push_back(size);
+  endfunction
+
+  function automatic void push_dict_write_items(input int active);
+    push_item(15);
+    for (int left = active; left > 0; left -= 16) push_item(left > 16 ? 16 : left);
+  endfunction
+
+  // Funnel occupancy by the sampling and decode rules, for a stream whose items
+  // issue no credited command.
+  function automatic void predict_funnel(input int channels, input int total_bits);
+    int occupancy;
+    int remaining;
+    int next;
+    occupancy = 0;
+    remaining = total_bits;
+    next = 0;
+    item_cycles.delete();
+    sample_plan.delete();
+    sample_plan.push_back(1'b0);
+    for (int cycle = 1; next < item_sizes.size() || remaining > 0; cycle++) begin
+      bit sample;
+      int consumed;
+      sample = remaining > 0 && occupancy + channels <= 64;
+      consumed = 0;
+      if (next < item_sizes.size() && occupancy >= item_sizes[next]) begin
+        consumed = item_sizes[next];
+        item_cycles.push_back(cycle);
+        next++;
+      end
+      sample_plan.push_back(sample);
+      if (sample) begin
+        occupancy += channels;
+        remaining -= channels;
+      end
+      occupancy -= consumed;
+      if (cycle > 100000) begin
+        mismatch("funnel prediction does not finish");
+        return;
+      end
+    end
+  endfunction
+
+  // DICTIONARY WRITE SWEEP
+  // The pin is placed so that the command of the second write is issued from
+  // three cycles before to five cycles after the cycle t that first samples it
+  // low. Every write is judged by its own command cycle: up to t it is kept,
+  // at t + 1 and t + 2 it may be kept or lost, and later it is lost.
+  task automatic test_dict_write_reset_sweep();
+    int channel_counts[3] = '{1, 4, 16};
+    int entries[3];
+    word_t old_words[3];
+    word_t new_words[3];
+    int issue[3];
+    int last_chunk[3];
+    int pin;
+    int total;
+    int previous;
+    int kept_late;
+    int lost_late;
+
+    reset_all();
+    log_shifts = 1'b1;
+    kept_late = 0;
+    lost_late = 0;
+    foreach (channel_counts[c]) begin
+      for (int offset = -3; offset <= 5; offset++) begin
+        string where;
+        int channels;
+        channels = channel_counts[c];
+        where = $sformatf("%0d channels, second command at t%s", channels, after_t(offset));
+        entries[0] = $urandom_range(255, 0);
+        do entries[1] = $urandom_range(255, 0); while (entries[1] == entries[0]);
+        do entries[2] = $urandom_range(255, 0);
+        while (entries[2] == entries[0] || entries[2] == entries[1]);
+        foreach (old_words[i]) begin
+          old_words[i] = random_word(NCH);
+          new_words[i] = ~old_words[i] & active_mask(NCH);
+        end
+
+        // old words at full rate
+        reg_write(REG_MODE0, mode0_value(NCH, 3));
+        reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+        stream_mode(NCH, 3, 8, 1'b0);
+        foreach (entries[i]) cw_dict_write(entries[i], old_words[i]);
+        cw_end(1'b0);
+        send_stream(16, 1'b0);
+        wait_quiet({where, ", old words"});
+
+        // new words, cut by the reset
+        reg_write(REG_MODE1, mode1_value(channels, 8, 256, 1, 1'b0));
+        stream_mode(NCH, 3, 8, 1'b0);
+        item_sizes.delete();
+        foreach (entries[i]) begin
+          cw_dict_write(entries[i], new_words[i]);
+          push_dict_write_items(NCH);
+          last_chunk[i] = item_sizes.size() - 1;
+        end
+        cw_end(1'b0);
+        push_item(7);
+        total = u_tester.stream_bits.size();
+        predict_funnel(channels, total);
+        if (item_cycles.size() != item_sizes.size()) continue;
+        foreach (issue[i]) issue[i] = item_cycles[last_chunk[i]];
+        pin = issue[1] - offset;
+
+        @(posedge clk);
+        send_stream(channels, 1'b0);
+        previous = u_tester.samples;
+        for (int cycle = 0; cycle <= pin + 2; cycle++) begin
+          bit expected_sample;
+          @(negedge clk);
+          if (cycle == pin) rst_n <= 1'b0;
+          @(posedge clk);
+          expected_sample = cycle < sample_plan.size() ? sample_plan[cycle] : 1'b0;
+          if ((u_tester.samples != previous) != expected_sample) begin
+            mismatch($sformatf("%s: tester sample in cycle %0d is %0d, expected %0d", where, cycle,
+                               u_tester.samples != previous, expected_sample));
+          end
+          previous = u_tester.samples;
+        end
+        u_tester.abandon(1'b0);
+        repeat (6) @(posedge clk);
+        reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+        rst_n <= 1'b1;
+        while (u_tester.sending) @(posedge clk);
+
+        // read back
+        shift_log.delete();
+        stream_mode(NCH, 3, 8, 1'b0);
+        cw_pattern_start();
+        foreach (entries[i]) cw_hit(entries[i]);
+        cw_capture();
+        cw_end(1'b1);
+        send_stream(16, 1'b0);
+        wait_quiet({where, ", read back"});
+        if (shift_log.size() != 6) begin
+          mismatch($sformatf("%s: %0d shifts in the read back, expected 6", where,
+                             shift_log.size()));
+          continue;
+        end
+        foreach (entries[i]) begin
+          word_t seen;
+          int relative;
+          relative = issue[i] - pin;
+          seen = shift_log[i] & active_mask(NCH);
+          if (relative <= 0 && seen !== new_words[i]) begin
+            mismatch($sformatf("%s: write %0d issued at t%s lost, entry holds 0x%0h", where, i,
+                               after_t(relative), seen));
+          end else if (relative >= 3 && seen !== old_words[i]) begin
+            mismatch($sformatf("%s: write %0d issued at t%s applied in reset, entry holds 0x%0h",
+                               where, i, after_t(relative), seen));
+          end else if (seen !== old_words[i] && seen !== new_words[i]) begin
+            mismatch($sformatf("%s: write %0d issued at t%s left a mix of its words, 0x%0h",
+                               where, i, after_t(relative), seen));
+          end else if (relative > 0 && relative < 3) begin
+            if (seen === new_words[i]) kept_late++;
+            else lost_late++;
+            $display("INFO %s: %0s, write %0d issued at t%s kept the %0s word", test_name, where,
+                     i, after_t(relative), seen === new_words[i] ? "new" : "old");
+          end
+        end
+        for (int i = 3; i < 6; i++) check_value({where, ": flush shift"}, 0, 64'(|shift_log[i]));
+      end
+    end
+    $display("INFO %s: writes issued at t+1 or t+2: %0d kept, %0d lost", test_name, kept_late,
+             lost_late);
+    expect_reg("ERR after the cut writes", REG_ERR, 32'h7F, 32'h0);
+  endtask
+
+  // CAPTURE EDGE SWEEP
+  // A run without reset gives the cycle a in which the capture begins, one
+  // cycle before occ_capture_req rises. The pin is then placed so that a falls
+  // from three cycles before to three cycles after the last cycle before the
+  // reset, at cadences 1, 2, 4 and 8 and with a fast and a slow controller.
+  int edge_shifts[$];
+  int edge_request;
+
+  task automatic edge_stream(input int first_hit);
+    stream_mode(NCH, 4, 8, 1'b0);
+    cw_pattern_start();
+    for (int k = 0; k < 4; k++) cw_hit((k + first_hit) % 4);
+    cw_capture();
+    cw_end(1'b1);
+  endtask
+
+  task automatic test_capture_edge_sweep();
+    int cadences[4] = '{1, 2, 4, 8};
+    int latencies[2] = '{0, 20};
+    int begin_cycle;
+    int pin;
+    int captures;
+    int first_request;
+    int seen_shifts[$];
+    int kept;
+    word_t cut_shifts[$];
+    logic [31:0] status;
+    bit error;
+
+    reset_all();
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    reg_write(REG_MODE0, mode0_value(NCH, 4));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    reg_write(REG_MODE2, 32'd64);
+    stream_mode(NCH, 4, 8, 1'b0);
+    fill_dictionary(4);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    foreach (cadences[c]) begin
+      string base;
+      base = $sformatf("cadence %0d", cadences[c]);
+      reg_write(REG_MODE1, mode1_value(16, 8, 256, cadences[c], 1'b0));
+
+      // schedule without reset
+      u_occ.latency = 0;
+      edge_stream(0);
+      edge_shifts.delete();
+      edge_request = -1;
+      @(posedge clk);
+      send_stream(16, 1'b1);
+      for (int cycle = 0; cycle < 400 && edge_request < 0; cycle++) begin
+        @(negedge clk);
+        if (chain_shift_en === 1'b1) edge_shifts.push_back(cycle);
+        if (occ_capture_req === 1'b1) edge_request = cycle;
+        @(posedge clk);
+      end
+      u_tester.abandon(1'b0);
+      wait_quiet({base, ", run without reset"});
+      if (edge_request < 0 || edge_shifts.size() != 4) begin
+        mismatch($sformatf("%s: run without reset made %0d shifts before the request, request in cycle %0d",
+                           base, edge_shifts.size(), edge_request));
+        continue;
+      end
+      check_value({base, ": cycles from the last load shift to occ_capture_req"}, 1,
+                  64'(edge_request - edge_shifts[3]));
+      for (int k = 1; k < 4; k++) begin
+        if (edge_shifts[k] - edge_shifts[k-1] < cadences[c]) begin
+          mismatch($sformatf("%s: shifts %0d and %0d are %0d cycles apart", base, k - 1, k,
+                             edge_shifts[k] - edge_shifts[k-1]));
+        end
+      end
+      begin_cycle = edge_request - 1;
+      $display("INFO %s: %s, shifts in cycles %0d %0d %0d %0d, capture begins in cycle %0d",
+               test_name, base, edge_shifts[0], edge_shifts[1], edge_shifts[2], edge_shifts[3],
+               begin_cycle);
+
+      foreach (latencies[l]) begin
+        for (int late = -3; late <= 3; late++) begin
+          string where;
+          where = $sformatf("%s, latency %0d, capture at t%s", base, latencies[l],
+                            after_t(late + 2));
+          pin = begin_cycle - 2 - late;
+          captures = u_occ.captures;
+          u_occ.latency = latencies[l];
+
+          // stream cut by the codec reset
+          shift_log.delete();
+          expected_shifts.delete();
+          edge_stream(late + 4);
+          cut_shifts = expected_shifts;
+          seen_shifts.delete();
+          first_request = -1;
+          @(posedge clk);
+          send_stream(16, 1'b1);
+          for (int cycle = 0; cycle <= pin + 12; cycle++) begin
+            @(negedge clk);
+            if (cycle == pin) rst_n <= 1'b0;
+            if (cycle == pin + 3) u_tester.abandon(1'b0);
+            if (chain_shift_en === 1'b1) seen_shifts.push_back(cycle);
+            if (occ_capture_req === 1'b1 && first_request < 0) first_request = cycle;
+            @(posedge clk);
+          end
+          check_value({where, ": cycle in which occ_capture_req rises"},
+                      late <= 0 ? 64'(begin_cycle + 1) : 64'hFFFF_FFFF_FFFF_FFFF,
+                      64'(first_request));
+          expected_shifts.delete();
+          kept = 0;
+          foreach (edge_shifts[k]) begin
+            if (edge_shifts[k] <= pin + 2) begin
+              expected_shifts.push_back(cut_shifts[k]);
+              kept++;
+            end
+          end
+          check_shifts({where, ", stream cut by the reset"});
+          for (int k = 0; k < seen_shifts.size() && k < kept; k++) begin
+            check_value($sformatf("%s: cycle of load shift %0d", where, k), 64'(edge_shifts[k]),
+                        64'(seen_shifts[k]));
+          end
+          while (u_tester.sending) @(posedge clk);
+
+          // the next stream opens as the reset ends
+          shift_log.delete();
+          u_tester.words.delete();
+          expected_shifts.delete();
+          expected_words.delete();
+          edge_stream(late + 5);
+          send_stream(16, 1'b0);
+          @(posedge clk);
+          rst_n <= 1'b1;
+          repeat (3) @(posedge clk);
+          if (late <= 0 && latencies[l] >= 20) begin
+            if (occ_capture_req !== 1'b1 && occ_capture_ack !== 1'b1) begin
+              mismatch({where, ": handshake over inside the reset"});
+            end
+            u_apb.read(REG_STATUS, status, error);
+            if (error) mismatch({where, ": STATUS read after the codec reset: PSLVERR"});
+            check_value({where, ": STATUS sequencer state under the leftover handshake"}, 3,
+                        64'(status[5:4]));
+          end
+          wait_quiet({where, ", stream after the reset"});
+          predict_unload(u_chains.pattern - 1, 0, 1'b0);
+          check_shifts({where, ", stream after the reset"});
+          check_words({where, ", stream after the reset"});
+          check_value({where, ": captures"}, late <= 0 ? 2 : 1, 64'(u_occ.captures - captures));
+          expect_reg({where, ": ERR"}, REG_ERR, 32'h7F, 32'h0);
+        end
+      end
+    end
+  endtask
+
+  // MODE CAPTURE SWEEP
+  // The pin falls in cycle 0 and rises in cycle 12, so cycle 2 is the last
+  // cycle before the register reset and cycle 15 the first one after it. The
+  // stream opens in every cycle from -1 to 5 and from 12 to 18.
+  int mode_request;
+  int mode_gap;
+
+  task automatic watch_mode_gap();
+    while (occ_capture_req !== 1'b1) @(negedge clk);
+    mode_request = int'(clock_count);
+    do @(negedge clk); while (chain_shift_en !== 1'b1);
+    mode_gap = int'(clock_count) - mode_request;
+  endtask
+
+  task automatic test_mode_apb_reset_sweep();
+    localparam int RESET_LENGTH = 12;
+    int opens[$];
+    int active;
+    int channels;
+    int window;
+    bit written;
+    word_t slices[$];
+
+    reset_all();
+    u_occ.latency = 0;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+
+    // dictionary under the reset modes
+    stream_mode(NCH, 1, 8, 1'b0);
+    fill_dictionary(8);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    for (int c = -1; c <= 5; c++) opens.push_back(c);
+    for (int c = RESET_LENGTH; c <= RESET_LENGTH + 6; c++) opens.push_back(c);
+    active = (M == 4) ? 9 : 100;
+    foreach (opens[i]) begin
+      string where;
+      where = $sformatf("stream opens in cycle %0d", opens[i]);
+      written = opens[i] <= 2;
+      reg_write(REG_MODE0, mode0_value(active, 5));
+      reg_write(REG_MODE1, mode1_value(4, 3, 200, 2, 1'b1));
+      reg_write(REG_MODE2, 32'd100);
+
+      shift_log.delete();
+      u_tester.words.delete();
+      expected_shifts.delete();
+      expected_words.delete();
+      slices.delete();
+      flush_words.delete();
+      if (written) begin
+        stream_mode(active, 5, 3, 1'b1);
+        cw_pattern_start();
+        for (int k = 0; k < 5; k++) begin
+          int entry;
+          entry = $urandom_range(7, 0);
+          cw_hit(entry);
+          slices.push_back(dictionary[entry] & active_mask(active));
+        end
+        cw_capture();
+        predict_flush(slices, active_mask(active));
+        cw_end(1'b1);
+        foreach (expected_shifts[k]) expected_shifts[k] &= active_mask(active);
+        channels = 4;
+        window = 100;
+      end else begin
+        stream_mode(NCH, 1, 8, 1'b0);
+        cw_pattern_start();
+        cw_hit($urandom_range(7, 0));
+        cw_capture();
+        cw_end(1'b1);
+        channels = 16;
+        window = 64;
+      end
+
+      mode_request = -1;
+      mode_gap = -1;
+      fork
+        watch_mode_gap();
+      join_none
+
+      @(posedge clk);
+      if (opens[i] < 0) send_stream(channels, 1'b0);
+      @(posedge clk);
+      for (int cycle = 0; cycle <= RESET_LENGTH + 6; cycle++) begin
+        if (cycle == opens[i]) send_stream(channels, 1'b0);
+        @(negedge clk);
+        if (cycle == 0) presetn <= 1'b0;
+        if (cycle == RESET_LENGTH) presetn <= 1'b1;
+        @(posedge clk);
+      end
+
+      wait_quiet({where, ", stream"});
+      predict_unload(u_chains.pattern - 1, 0, 1'b0);
+      check_shifts(where);
+      check_words(where);
+      check_value({where, ": cycles from occ_capture_req to the first unload shift"},
+                  64'(window + 1), 64'(mode_gap));
+      expect_reg({where, ": ERR"}, REG_ERR, 32'h7F, 32'h0);
+      expect_reg({where, ": LOG_STATUS"}, REG_LOG_STATUS, 32'h17F, 32'h0);
+    end
+  endtask
+
+  // HANDSHAKE RESET SWEEP
+  // The first pin falls in cycle 0 and the second after a stagger of 0 to 5
+  // cycles, so t is the stagger. The request must stay up through t + 2 and be
+  // low from t + 3, with either pin first.
+  task automatic test_handshake_reset_sweep();
+    int active;
+    logic [31:0] status;
+
+    reset_all();
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    active = N_MIN < 15 ? 15 : N_MIN;
+    for (int order = 0; order < 2; order++) begin
+      for (int stagger = 0; stagger <= 5; stagger++) begin
+        string where;
+        bit request_seen;
+        where = $sformatf("%0s first, stagger %0d", order == 0 ? "rst_n" : "presetn", stagger);
+        u_occ.latency = 5000;
+        reg_write(REG_MODE0, mode0_value(active, 4));
+        reg_write(REG_MODE1, mode1_value(16, 2, 256, 1, 1'b0));
+        reg_write(REG_MODE2, 32'd64);
+        capture_stream(1'b1);
+        send_stream(16, 1'b1);
+        request_seen = 1'b0;
+        for (int cycle = 0; cycle < 2000 && !request_seen; cycle++) begin
+          @(posedge clk);
+          request_seen = occ_capture_req === 1'b1;
+        end
+        if (!request_seen) begin
+          mismatch({where, ": occ_capture_req never rose"});
+          continue;
+        end
+        repeat (2) @(posedge clk);
+
+        for (int cycle = 0; cycle <= stagger + 12; cycle++) begin
+          bit expected;
+          @(negedge clk);
+          if (cycle == 0 && order == 0) rst_n <= 1'b0;
+          if (cycle == 0 && order == 1) presetn <= 1'b0;
+          if (cycle == stagger) begin
+            rst_n   <= 1'b0;
+            presetn <= 1'b0;
+          end
+          if (cycle == stagger + 8) begin
+            rst_n   <= 1'b1;
+            presetn <= 1'b1;
+          end
+          if (cycle == 3) begin
+            u_tester.hold_enable = 1'b0;
+            u_tester.abandon(1'b0);
+          end
+          expected = cycle < stagger + 3;
+          if (occ_capture_req !== expected) begin
+            mismatch($sformatf("%s: occ_capture_req %b in cycle t%s, expected %b", where,
+                               occ_capture_req, after_t(cycle - stagger), expected));
+          end
+          @(posedge clk);
+        end
+        while (u_tester.sending) @(posedge clk);
+        repeat (8) @(posedge clk);
+        if (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0) begin
+          mismatch({where, ": handshake still open after both resets"});
+        end
+        reg_read(REG_STATUS, status);
+        check_value({where, ": STATUS sequencer state after both resets"}, 0, 64'(status[5:4]));
+      end
+    end
+
+    // a normal stream follows
+    u_occ.latency = 0;
+    reg_write(REG_MODE0, mode0_value(active, 4));
+    reg_write(REG_MODE1, mode1_value(16, 2, 256, 1, 1'b0));
+    shift_log.delete();
+    u_tester.words.delete();
+    expected_shifts.delete();
+    expected_words.delete();
+    capture_stream(1'b1);
+    send_stream(16, 1'b0);
+    wait_quiet("stream after the sweep");
+    predict_unload(u_chains.pattern - 1, 0, 1'b0);
+    check_shifts("stream after the sweep");
+    check_words("stream after the sweep");
+    check_value("captures", 1, 64'(u_occ.captures));
+    if (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0) mismatch("handshake left open");
+  endtask
+
   task automatic run_directed(input string name);
     if (name == "registers") test_registers();
     else if (name == "interrupt") test_interrupt();
@@ -2160,5 +2690,9 @@
     else if (name == "capture_edge_lat0") test_capture_edge(0);
     else if (name == "capture_edge_lat1") test_capture_edge(1);
     else if (name == "capture_edge_lat20") test_capture_edge(20);
+    else if (name == "dict_write_reset_sweep") test_dict_write_reset_sweep();
+    else if (name == "capture_edge_sweep") test_capture_edge_sweep();
+    else if (name == "mode_apb_reset_sweep") test_mode_apb_reset_sweep();
+    else if (name == "handshake_reset_sweep") test_handshake_reset_sweep();
     else mismatch($sformatf("unknown test %s", name));
   endtask
