@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan and the requirements
 added cases R-1 to R-6. Cases R-7 and R-8 were worked through when the
-read-hold flops were removed and the active-chain decode was shared; no
-separate review of those two changes was held. Every fix below is in the specification
+read-hold flops were removed and the active-chain decode was shared. Those two
+changes had no review of their own. Every fix below is in the specification
 (``doc/interface.rst``), and each row names the test or run that covers it.
 Test names refer to case files in ``dv/tests/cases/`` and directed tests in
 ``dv/tb/``.
@@ -89,8 +89,9 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
      - ``rate_one_in_eight``, ``m4_rate_one_in_eight`` (drained during the
        run), ``rate_above``, ``queue_and_log_full``
    * - DR-9
-     - The funnel loop (length decode, compare, subtract, shift, insert) needed
-       about 24 logic levels, 2.55 ns of the 2.78 ns period before wires.
+     - The funnel loop of the plan (length decode, compare, subtract, shift,
+       insert) was estimated at about 24 logic levels, 2.55 ns of the 2.78 ns
+       period before wires.
      - medium
      - Class lengths, compares and remainders are precomputed from registered
        state, and the decode only selects.
@@ -156,8 +157,7 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
      - The dictionary store checker asserts that the word is used only on the
        clock after a read, and the SRAM model returns random bits after a
        write or an idle clock.
-     - ``a_ram_word_after_read`` in every test, seen to fire on a copy with a
-       deliberately wrong read enable
+     - ``a_ram_word_after_read`` in every test
    * - R-8
      - The active-chain vector is registered once at stream open. If the next
        stream opened while the last unload of the previous one was still in
@@ -220,7 +220,8 @@ to ``dv/lbist/``.
        stepped d times by the MISR, for d from 1 to 8,192.
      - the generator's own check, the independent check in
        ``dv/model/test_lbist.py``, and the cases ``lb3_adjacent``,
-       ``lb3_distant``, ``lb3_same_cycle`` and their ``m4_`` twins
+       ``lb3_distant``, ``lb3_same_cycle``, ``m4_lb3_adjacent`` and
+       ``m4_lb3_distant``
    * - LB-4
      - A controller reset two clocks after ``lb_capture_req`` rises, or a run
        ending at the limit, withdrew the request. A clock controller that had

@@ -230,9 +230,10 @@ masks chain j), 2 observe the one chain given (every other chain masked),
 Expected words
 ~~~~~~~~~~~~~~
 
-An unload is pending from the moment a capture issues its command until the decoder
-issues the end-of-stream command, or a pattern start closes an open pattern. While diagnosis is enabled and an unload is pending, the
-stream carries one expected word for every shift that it supplies:
+An unload is pending from the moment a capture issues its command until the
+decoder issues the end-of-stream command, or a pattern start closes an open
+pattern. While diagnosis is enabled and an unload is pending, the stream
+carries one expected word for every shift that it supplies:
 
 - a hit or a hit with inversions carries one word inside the codeword
 - a literal carries one word after its data
@@ -303,42 +304,49 @@ The command issued for each item is:
      - pattern open and fewer than L slices so far
      - otherwise
    * - hit, hit with inversions
-     - slice (index ≥ depth: zero slice with no inversion applied, index range
-       error; a position ≥ N is ignored, index range error)
-     - discarded; order error if no pattern is open, else long pattern error
+     - Slice. An index ≥ depth gives a zero slice with no inversion applied and
+       sets the index range error. An inversion position ≥ N is ignored and
+       sets the index range error.
+     - Discarded. The order error is set if no pattern is open, and the long
+       pattern error otherwise.
    * - repeat, E = 0
-     - repeat of min(run + 1, L − slices) shifts; long pattern error if cut
-     - discarded as for a hit
+     - Repeat of min(run + 1, L − slices) shifts. The long pattern error is set
+       if the repeat is cut.
+     - Discarded as for a hit.
    * - repeat, E > 0
-     - the header issues nothing; each expected word issues a one-shift repeat
-       with its word while fewer than L slices exist, and is discarded after
-       that with a long pattern error
-     - header and words discarded as for a hit
+     - The header issues nothing. Each expected word issues a one-shift repeat
+       with its word while fewer than L slices exist. After that, each word is
+       discarded with a long pattern error.
+     - Header and words discarded as for a hit.
    * - literal
-     - slice, issued by the last data chunk (E = 0) or by the expected word
-     - discarded as for a hit; the header decides, the data is still consumed
+     - Slice, issued by the last data chunk (E = 0) or by the expected word.
+     - Discarded as for a hit. The header decides, and the data is still
+       consumed.
    * - pattern start
-     - not applicable
-     - pattern start; if a pattern is open: order error, the command closes it
-       and the unload is no longer pending
+     - Not applicable.
+     - Pattern start. If a pattern is open, the order error is set, the command
+       closes it and the unload is no longer pending.
    * - capture
-     - capture; short pattern error if fewer than L slices
-     - capture as on the left if open with L slices; if no pattern is open:
-       discarded, order error
+     - Capture. The short pattern error is set if there are fewer than L
+       slices.
+     - Capture as on the left if a pattern is open with L slices. If no
+       pattern is open, it is discarded and the order error is set.
    * - mask select
-     - mask command (kind 1 index ≥ depth or kind 2 chain ≥ N: mask every
-       chain, index range error; kind 3: nothing, order error)
-     - if no pattern is open: discarded, order error
+     - Mask command. Kind 1 with index ≥ depth or kind 2 with chain ≥ N masks
+       every chain and sets the index range error. Kind 3 issues nothing and
+       sets the order error.
+     - If no pattern is open, it is discarded and the order error is set.
    * - dictionary write
-     - discarded with its data, order error
-     - with no pattern open: the last data chunk writes the entry (bits at and
-       above N are written as 0); index ≥ depth: discarded, index range error
+     - Discarded with its data. The order error is set.
+     - With no pattern open, the last data chunk writes the entry (bits at and
+       above N are written as 0). A write with index ≥ depth is discarded and
+       sets the index range error.
    * - end of stream
-     - see stream close
-     - see stream close
+     - See Stream close.
+     - See Stream close.
    * - reserved opcode
-     - nothing, order error
-     - nothing, order error
+     - Nothing. The order error is set.
+     - Nothing. The order error is set.
 
 In this table "slices so far" counts the shifts that the pattern's codewords
 have supplied, repeats included. A pattern opens with a pattern start and
@@ -385,8 +393,9 @@ Dictionary store pipeline
 A command issued in cycle t reaches the head of an empty slice queue in cycle
 t + 4. Hits, mask reads and writes use one single-port SRAM in stream order,
 one access per command. A dictionary write followed by a hit of the same entry
-therefore returns the written data. Because writes are refused while a pattern
-is open, every pattern reads the dictionary as it stood at its start.
+therefore returns the written data. A dictionary write is applied to the SRAM
+one cycle after its command is issued. Because writes are refused while a
+pattern is open, every pattern reads the dictionary as it stood at its start.
 
 Slice data bits at and above N are always 0 on ``scan_in``.
 
@@ -407,27 +416,27 @@ saturating at 8, and 8 after reset). A shift may be decided in a cycle only if
    * - entry
      - behaviour
    * - slice
-     - one shift of its data; popped in the cycle of the shift
+     - One shift of its data, popped in the cycle of the shift.
    * - repeat of k shifts
-     - k shifts of the previous slice; popped in the cycle of the last one
+     - k shifts of the previous slice, popped in the cycle of the last one.
    * - pattern start
-     - if it closes an open pattern with cnt < L: zero shifts until cnt = L,
-       uncompared. Then, in the cycle of the last pad shift or in its first
-       cycle at the head if there is none: pop, ``pend`` is cleared if it
-       closed a pattern, a new pattern opens with cnt = 0, previous slice zero
-       and next mask "none"
+     - If it closes an open pattern with cnt < L, zero shifts are made until
+       cnt = L, uncompared. The entry is then popped in the cycle of the last
+       pad shift, or in its first cycle at the head if there is none. In that
+       cycle ``pend`` is cleared if it closed a pattern, and a new pattern
+       opens with cnt = 0, previous slice zero and next mask "none".
    * - mask
-     - no shift; popped in its first cycle at the head, the next mask is
-       replaced
+     - No shift. It is popped in its first cycle at the head, and the next
+       mask is replaced.
    * - capture
-     - zero shifts until cnt = L, uncompared. In the first cycle at the head
-       with cnt = L the capture begins (see below)
+     - Zero shifts until cnt = L, uncompared. In the first cycle at the head
+       with cnt = L the capture begins (see below).
    * - end of stream
-     - abort: popped in its first cycle, nothing more is shifted. Otherwise pad
-       shifts while an open pattern has cnt < L, or L flush shifts if it
-       carries a flush, then pop in the cycle of the last shift, or in its
-       first cycle at the head if there is none. The sequencer is then idle
-       and ``pend`` is cleared
+     - If it carries abort, it is popped in its first cycle and nothing more
+       is shifted. Otherwise pad shifts are made while an open pattern has
+       cnt < L, or L flush shifts if it carries a flush. It is popped in the
+       cycle of the last shift, or in its first cycle at the head if there is
+       none. The sequencer is then idle and ``pend`` is cleared.
 
 Every shift made while ``pend`` is set is an unload shift. Its unload cycle is
 the value of ``cnt`` before the shift, and it is compared only if it comes from
@@ -447,8 +456,9 @@ falls. A capture does not begin while the synchronized acknowledge is high.
 The capture entry is popped at the end of cycle a + W, where W is the capture
 window of the mode. If the handshake is not complete by then, the entry is
 popped in the cycle in which it completes, and the capture timeout error is
-set in cycle a + W + 1. The schedule of a stream therefore depends only on W, never on the
-controller's latency, as long as the handshake finishes within the window.
+set in cycle a + W + 1. The schedule of a stream therefore depends only on W,
+never on the controller's latency, as long as the handshake finishes within
+the window.
 
 At the pop the pattern closes: it gets the next pattern number, the unload
 becomes pending with the pattern's mask, cnt returns to 0 and the next entry
@@ -555,11 +565,11 @@ Registers
 ---------
 
 Addresses are byte addresses. ``paddr[1:0]`` are ignored. Bits not listed
-read 0, and ``LOG_HEAD0``, ``LOG_HEAD1`` and the peek registers read 0 while the
-log is empty. An access to an
-address not listed completes with PSLVERR, a read returning 0. Writes to
-read-only registers are ignored without error. ``pstrb`` selects the byte
-lanes written. ``pready`` is always high, so every transfer takes two clocks.
+read 0, and ``LOG_HEAD0``, ``LOG_HEAD1`` and the peek registers read 0 while
+the log is empty. An access to an address not listed completes with PSLVERR, a
+read returning 0. Writes to read-only registers are ignored without error.
+``pstrb`` selects the byte lanes written. ``pready`` is always high, so every
+transfer takes two clocks.
 
 .. list-table::
    :header-rows: 1
@@ -638,10 +648,10 @@ lanes written. ``pready`` is always high, so every transfer takes two clocks.
 ``irq`` leaves a flop and follows ``IRQ_STATUS`` and ``IRQ_EN`` one clock later.
 It is high while any bit of ``IRQ_STATUS`` is set together with its enable bit.
 A ``CTRL`` action takes effect at the end of the clock after the access phase,
-and an event in that clock meets the clear as described below. A transfer whose access
-phase finds the register domain in reset completes with PSLVERR, reads 0 and
-has no effect. For a one-chain record chain b is 0, and for a more-than-two record chain a
-holds S1 and chain b holds S3.
+and an event in that clock meets the clear as described below. A transfer
+whose access phase finds the register domain in reset completes with PSLVERR,
+reads 0 and has no effect. For a one-chain record chain b is 0, and for a
+more-than-two record chain a holds S1 and chain b holds S3.
 
 Mode registers can be written at any time and are captured when a stream
 opens. A pattern start with format changes the channel count and index width of
@@ -757,12 +767,12 @@ the reset itself sets no error bit. ``tst_ready`` is low while the codec is in
 reset, and a stream can open in the first cycle after the reset if ``tst_en``
 is high. The pattern counter restarts at 0.
 
-The dictionary contents are kept. A dictionary write is applied one cycle after
-its command is issued (see Decode), so a write whose command is issued in one
-of the last two cycles before the codec reset may be lost. Its entry then holds
-either its old or its new word, never a mix of the two. Every write issued
-earlier is kept, and a write whose last data bits were still in the funnel is
-lost with the stream.
+The dictionary contents are kept. Because a write reaches the SRAM a cycle
+after its command (see Dictionary store pipeline), a write whose command is
+issued in one of the last two cycles before the codec reset may be lost. Its
+entry then holds either its old or its new word, never a mix of the two. Every
+write issued earlier is kept, and a write whose last data bits were still in
+the funnel is lost with the stream.
 
 A capture that begins in the last cycle before the codec reset raises
 ``occ_capture_req`` in the next cycle, the first cycle of the reset, and its
