@@ -7,6 +7,8 @@ module tb_lbist #(
   localparam integer NCH = LB_NCH;
   localparam integer MAX_SHIFTS = 1 << 18;
   localparam integer MAX_REQUESTS = 1 << 16;
+  localparam integer MAX_EVENTS = 1024;
+  localparam integer MAX_PROBES = 16;
   localparam integer RUN_LIMIT = 8_000_000;  // clocks of one simulation
   localparam integer REPORT_LIMIT = 10;
 
@@ -161,9 +163,13 @@ module tb_lbist #(
     $finish;
   endfunction
 
+  int watchdog_limit;  // raised by tests that run longer than RUN_LIMIT
+
+  initial watchdog_limit = RUN_LIMIT;
+
   always @(posedge clk)
-    if (cycle == RUN_LIMIT) begin
-      fail($sformatf("simulation watchdog after %0d clocks", RUN_LIMIT));
+    if (cycle == watchdog_limit) begin
+      fail($sformatf("simulation watchdog after %0d clocks", watchdog_limit));
       finish_test();
     end
 
@@ -181,6 +187,13 @@ module tb_lbist #(
 
   task automatic idle_cycles(input int count);
     repeat (count) @(posedge clk);
+  endtask
+
+  // Waits by time rather than clock by clock, and returns in the low half of a
+  // cycle a few clocks before target.
+  task automatic skip_to(input int target);
+    if (clk !== 1'b0) @(negedge clk);
+    if (target - 4 > cycle) #(10 * (target - 4 - cycle) + 1);
   endtask
 
   // APB
@@ -357,6 +370,7 @@ module tb_lbist #(
 
   // RUN STATE
   bit checking;
+  bit count_only;  // shifts and requests are counted, not compared with the lists
   bit find_base;
   logic monitor_req_prev;
   int start_cycle;
@@ -370,6 +384,7 @@ module tb_lbist #(
 
   initial begin
     checking = 1'b0;
+    count_only = 1'b0;
     find_base = 1'b0;
     monitor_req_prev = 1'b0;
     cut = RUN_LIMIT;
@@ -464,10 +479,14 @@ module tb_lbist #(
   logic [543:0] shift_mem     [MAX_SHIFTS];
   logic [ 31:0] request_mem   [MAX_REQUESTS];
   logic [ 31:0] result_mem    [16];
+  logic [255:0] event_mem     [MAX_EVENTS];
+  logic [ 63:0] probe_mem     [MAX_PROBES];
   string        case_folder;
   string        cases_root;
   int           shift_total;
   int           request_total;
+  int           event_total;  // -1 without cuts.hex
+  int           probe_total;
 
   function automatic bit file_exists(input string name);
     int handle;
@@ -521,6 +540,18 @@ module tb_lbist #(
                      request_total));
       return 1'b0;
     end
+    event_total = count_lines({folder, "/cuts.hex"});
+    if (event_total > MAX_EVENTS) begin
+      fail($sformatf("%s: %0d events exceed the testbench", folder, event_total));
+      return 1'b0;
+    end
+    if (event_total > 0) $readmemh({folder, "/cuts.hex"}, event_mem, 0, event_total - 1);
+    probe_total = count_lines({folder, "/probes.hex"});
+    if (probe_total > MAX_PROBES) begin
+      fail($sformatf("%s: %0d probes exceed the testbench", folder, probe_total));
+      return 1'b0;
+    end
+    if (probe_total > 0) $readmemh({folder, "/probes.hex"}, probe_mem, 0, probe_total - 1);
     if (shift_total > 0) $readmemh({folder, "/shifts.hex"}, shift_mem, 0, shift_total - 1);
     if (request_total > 0) $readmemh({folder, "/requests.hex"}, request_mem, 0, request_total - 1);
     if (chains.load_faults({folder, "/faults.hex"}) < 0) begin
@@ -555,6 +586,7 @@ module tb_lbist #(
   // start in which the handshake is idle, for starts that meet an open handshake.
   function automatic void arm(input int t0, input bit search);
     checking = 1'b1;
+    count_only = 1'b0;
     find_base = search;
     start_cycle = t0;
     base = t0;
@@ -575,7 +607,10 @@ module tb_lbist #(
         end_cycle = cycle - 1;
       end
 
-      if (lb_shift_en === 1'b1) begin
+      if (count_only) begin
+        if (lb_shift_en === 1'b1) shift_index++;
+        if (req_rise_seen()) request_index++;
+      end else if (lb_shift_en === 1'b1) begin
         if (cycle >= cut) fail($sformatf("shift in cycle %0d after the cut at %0d", cycle, cut));
         else if (shift_index >= shift_total)
           fail($sformatf("shift in cycle %0d (t0 + %0d) beyond the %0d listed", cycle,
@@ -593,7 +628,7 @@ module tb_lbist #(
         end
       end
 
-      if (req_rise_seen()) begin
+      if (!count_only && req_rise_seen()) begin
         if (cycle >= request_cut) fail($sformatf("request rise in cycle %0d after the cut", cycle));
         else if (request_index >= request_total)
           fail($sformatf("request rise in t0 + %0d beyond the %0d listed", cycle - base,
@@ -739,6 +774,36 @@ module tb_lbist #(
     if (irq_status !== {27'h0, value[6][3:0] & ctrl[12:9], value[0][1] & ctrl[8]})
       fail($sformatf("%s: IRQ_STATUS 0x%08x with CTRL 0x%08x ERR 0x%08x RESULT 0x%08x", what,
                      irq_status, ctrl, value[6], value[0]));
+  endtask
+
+  // RESULTS OF A RUN CUT BY THE CONTROLLER RESET
+  // cuts.hex lists the registers after every compare and after the first
+  // timeout. A reset whose first cycle is t0 + first finds those of the last
+  // event before it, or the final results if the run had already ended.
+  function automatic void cut_expected(input int first, output logic [31:0] values[7]);
+    values = '{RESULT_STARTED, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0};
+    if (first - 1 >= int'(result_mem[0])) begin
+      for (int i = 0; i < 7; i++) values[i] = result_mem[i+1];
+      return;
+    end
+    for (int e = 0; e < event_total; e++)
+      if (int'(event_mem[e][255:224]) < first)
+        for (int i = 0; i < 7; i++) values[i] = event_mem[e][223-32*i-:32];
+  endfunction
+
+  task automatic expect_cut_results(input int first, input string what);
+    logic [31:0] expected[7];
+    logic [11:0] address[7];
+    string labels[7];
+    if (event_total < 0) begin
+      fail($sformatf("%s: %s/cuts.hex missing", what, case_folder));
+      return;
+    end
+    cut_expected(first, expected);
+    address = '{LB_REG_RESULT, LB_REG_FAILS, LB_REG_FIRST_SIG0, LB_REG_FIRST_SIG1,
+                LB_REG_LAST_SIG0, LB_REG_LAST_SIG1, LB_REG_ERR};
+    labels = '{"RESULT", "FAILS", "FIRST_SIG0", "FIRST_SIG1", "LAST_SIG0", "LAST_SIG1", "ERR"};
+    for (int i = 0; i < 7; i++) reg_expect(address[i], expected[i], 1'b0, {what, ", ", labels[i]});
   endtask
 
   task automatic case_finish(input string what);

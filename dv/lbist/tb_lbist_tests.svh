@@ -440,8 +440,8 @@
       fail($sformatf("lb_chain_sel last high in cycle %0d, expected %0d", end_cycle, target - 1));
     check_prefix("run cut by the controller reset");
     checking = 1'b0;
-    expect_results(RESULT_STARTED, 32'h0, "after the controller reset");
-    reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, "FIRST_SIG0 after the controller reset");
+    expect_cut_results(target - t0, "after the controller reset");
+    expect_status(16'h0, "STATUS after the controller reset");
     reg_expect(LB_REG_CFG0, cfg0_value(), 1'b0, "CFG0 kept through the controller reset");
     reg_expect(LB_REG_CFG1, cfg1_value(), 1'b0, "CFG1 kept through the controller reset");
   endtask
@@ -605,7 +605,8 @@
             fail($sformatf("%s: lb_chain_sel last high in %0d, expected %0d", what, end_cycle,
                            target - 1));
           check_prefix(what);
-          expect_results(RESULT_STARTED, 32'h0, what);
+          expect_cut_results(target - t0, what);
+          expect_status(16'h0, {what, ", STATUS"});
           reg_expect(LB_REG_CFG0, cfg0_value(), 1'b0, {what, ", CFG0 kept"});
         end else begin
           run_end = point == 1 ? t0 + int'(request_mem[1]) + 7 + case_latency() : target;
@@ -676,6 +677,362 @@
     end
   endtask
 
+  // RESULTS KEPT THROUGH A CONTROLLER RESET
+  // The reset is placed at every compare and in the cycle after it, so each
+  // compare is seen both lost and recorded, and once more at a cycle drawn
+  // from the case seed.
+  task automatic test_reset_counts();
+    int t0;
+    int firsts[$];
+    int run_end;
+    if (!load_case(case_folder)) return;
+    run_end = int'(result_mem[0]);
+    if (event_total < 2 || run_end < 40) begin
+      fail("the case needs at least two compares");
+      return;
+    end
+    for (int e = 0; e < event_total; e++) begin
+      firsts.push_back(int'(event_mem[e][255:224]));
+      firsts.push_back(int'(event_mem[e][255:224]) + 1);
+    end
+    void'($urandom(setup_mem[11]));
+    firsts.push_back(int'($urandom_range(run_end, 8)));
+
+    foreach (firsts[i]) begin
+      string what;
+      int first;
+      first = firsts[i];
+      what = $sformatf("controller reset from t0 + %0d", first);
+      case_start(i == 0, 1'b0, t0);
+      cut = t0 + first;
+      request_cut = t0 + first + 1;
+      pulse_rst(t0 + first - LB_RST_STAGES, 4);
+      at_negedge_of(t0 + first + 4);
+      if (!ended) fail($sformatf("%s: lb_chain_sel still high", what));
+      else if (end_cycle != t0 + (first - 1 < run_end ? first - 1 : run_end))
+        fail($sformatf("%s: lb_chain_sel last high in t0 + %0d", what, end_cycle - t0));
+      check_prefix(what);
+      checking = 1'b0;
+      expect_cut_results(first, what);
+      expect_status(16'h0, {what, ", STATUS"});
+      wait_handshake_idle(cycle + 200);
+    end
+  endtask
+
+  // PROG_CMD IN THE LAST CYCLE BEFORE A CONTROLLER RESET
+  // Variant 0 writes with increment, variant 1 reads with increment. A second
+  // PROG_CMD inside the reset must be refused and leave the next word alone.
+  task automatic write_word(input logic [7:0] address, input logic [31:0] word[8]);
+    reg_write(LB_REG_PROG_ADDR, 32'(address), 1'b0, "PROG_ADDR");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), word[i], 1'b0, "PROG_DATA");
+    reg_write(LB_REG_PROG_CMD, 32'h1, 1'b0, "PROG_CMD write");
+  endtask
+
+  task automatic expect_word(input logic [7:0] address, input logic [31:0] word[8],
+                             input string what);
+    reg_write(LB_REG_PROG_ADDR, 32'(address), 1'b0, "PROG_ADDR");
+    reg_write(LB_REG_PROG_CMD, 32'h2, 1'b0, "PROG_CMD read");
+    for (int i = 0; i < LB_STAGE_WORDS; i++)
+      reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), word[i], 1'b0,
+                 $sformatf("%s, word %0d PROG_DATA%0d", what, address, i));
+  endtask
+
+  task automatic test_prog_cmd_reset();
+    logic [31:0] target_word[8];
+    logic [31:0] next_word[8];
+    logic [31:0] staged[8];
+    logic [31:0] expected[8];
+    logic [31:0] data;
+    logic [7:0] address;
+    bit error;
+    int first;
+    string what;
+    if (!load_case(case_folder)) return;
+    void'($urandom(setup_mem[11]));
+    power_up();
+    for (int variant = 0; variant < 2; variant++) begin
+      what = variant == 0 ? "PROG_CMD write before the reset" : "PROG_CMD read before the reset";
+      address = 8'($urandom_range(254, 0));
+      for (int i = 0; i < LB_STAGE_WORDS; i++) begin
+        target_word[i] = $urandom;
+        next_word[i] = $urandom;
+        staged[i] = $urandom;
+      end
+      write_word(address, target_word);
+      write_word(address + 8'd1, next_word);
+      reg_write(LB_REG_PROG_ADDR, 32'(address), 1'b0, "PROG_ADDR");
+      for (int i = 0; i < LB_STAGE_WORDS; i++)
+        reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), staged[i], 1'b0, "PROG_DATA");
+      for (int i = 0; i < LB_STAGE_WORDS; i++) expected[i] = variant == 0 ? staged[i] : target_word[i];
+
+      @(negedge clk);
+      first = cycle + 12;
+      fork
+        pulse_rst(first - LB_RST_STAGES, 4);
+      join_none
+      apb_at(first - 1, 1'b1, LB_REG_PROG_CMD, variant == 0 ? 32'h5 : 32'h6, data, error);
+      if (error) fail($sformatf("%s: refused in cycle %0d", what, first - 1));
+      apb_now(1'b0, LB_REG_PROG_DATA0, 32'h0, data, error);
+      if (error || data !== expected[0])
+        fail($sformatf("%s: PROG_DATA0 0x%08x pslverr %0d in the reset, expected 0x%08x", what,
+                       data, error, expected[0]));
+      apb_now(1'b1, LB_REG_PROG_CMD, 32'h1, data, error);
+      if (!error) fail($sformatf("%s: PROG_CMD accepted in the controller reset", what));
+      at_negedge_of(first + 5);
+
+      reg_expect(LB_REG_PROG_ADDR, 32'(address + 8'd1), 1'b0, {what, ", PROG_ADDR"});
+      for (int i = 0; i < LB_STAGE_WORDS; i++)
+        reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), expected[i], 1'b0,
+                   $sformatf("%s, staged PROG_DATA%0d", what, i));
+      expect_word(address, expected, what);
+      expect_word(address + 8'd1, next_word, {what, ", refused command"});
+    end
+  endtask
+
+  // CTRL ABORT AFTER A REGISTER RESET HAS ABORTED THE RUN
+  // The case's abort cycle places the register reset, whose domain is in reset
+  // from t0 + abort_cycle + 1 for four clocks inside the first capture. The
+  // model's end is that of the same abort made by CTRL.
+  task automatic test_abort_after_preset();
+    int t0;
+    int first;
+    int run_end;
+    int write_at[3];
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    first = int'(setup_mem[10]) + 1;
+    run_end = int'(result_mem[0]);
+    setup_mem[10] = 0;
+    if (first < 8 || request_total < 1 || run_end < first + 12) begin
+      fail("the case does not place the register reset inside a long capture");
+      return;
+    end
+    void'($urandom(setup_mem[11]));
+    write_at = '{first + 4, int'($urandom_range(run_end - 1, first + 6)), run_end};
+
+    foreach (write_at[i]) begin
+      string what;
+      what = $sformatf("CTRL abort in t0 + %0d after the register reset", write_at[i]);
+      case_start(i == 0, 1'b0, t0);
+      fork
+        pulse_presetn(t0 + first - LB_RST_STAGES, 4);
+      join_none
+      apb_at(t0 + first + 1, 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
+      if (!error) fail($sformatf("%s: abort accepted in the register reset", what));
+      apb_at(t0 + write_at[i], 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
+      if (error) fail($sformatf("%s: refused", what));
+      expect_end(t0 + run_end, what);
+      if (shift_index != shift_total || request_index != request_total)
+        fail($sformatf("%s: %0d shifts and %0d requests, expected %0d and %0d", what,
+                       shift_index, request_index, shift_total, request_total));
+      idle_cycles(2);
+      expect_results(32'h0, 32'h0, what);
+      reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, {what, ", FIRST_SIG0"});
+      reg_expect(LB_REG_CTRL, 32'h0, 1'b0, {what, ", CTRL"});
+      checking = 1'b0;
+      wait_handshake_idle(cycle + 200);
+    end
+  endtask
+
+  // BOTH RESETS WHILE THE ACKNOWLEDGE IS HIGH
+  // The pins are low for eight clocks and the clock controller is reset inside
+  // them, so its acknowledge is low when they end. Variants place the first
+  // reset cycle at the acknowledge's rise, in its last high cycle, and at a
+  // cycle drawn from the case seed.
+  task automatic test_both_resets_ack();
+    int t0;
+    int rise;
+    int firsts[3];
+    if (!load_case(case_folder)) return;
+    if (request_total < 1 || setup_mem[6] != 0) begin
+      fail("the case needs a capture and an answering clock controller");
+      return;
+    end
+    rise = int'(request_mem[0]) + 1 + case_latency();
+    void'($urandom(setup_mem[11]));
+    firsts = '{rise, rise + 3, int'($urandom_range(rise + 3, rise))};
+
+    foreach (firsts[i]) begin
+      string what;
+      int first;
+      logic [31:0] data;
+      bit error;
+      what = $sformatf("both resets from t0 + %0d", firsts[i]);
+      case_start(i == 0, 1'b0, t0);
+      first = t0 + firsts[i];
+      cut = first;
+      request_cut = first;
+      fork
+        begin
+          to_cycle(first - LB_RST_STAGES);
+          rst_n   <= 1'b0;
+          presetn <= 1'b0;
+          idle_cycles(8);
+          rst_n   <= 1'b1;
+          presetn <= 1'b1;
+        end
+        begin
+          to_cycle(first + 2);
+          occ_rst_n <= 1'b0;
+          @(posedge clk);
+          occ_rst_n <= 1'b1;
+        end
+      join_none
+
+      at_negedge_of(first);
+      if (lb_capture_ack !== 1'b1) fail($sformatf("%s: acknowledge low in the first reset cycle", what));
+      for (int t = first; t < first + 7; t++) begin
+        at_negedge_of(t);
+        if (lb_chain_sel !== 1'b0 || lb_capture_req !== 1'b0 || lb_req_sel !== 1'b0)
+          fail($sformatf("%s: chain_sel %b request %b req_sel %b in cycle t0 + %0d", what,
+                         lb_chain_sel, lb_capture_req, lb_req_sel, t - t0));
+      end
+      if (!ended || end_cycle != first - 1)
+        fail($sformatf("%s: lb_chain_sel last high in t0 + %0d, expected t0 + %0d", what,
+                       end_cycle - t0, first - 1 - t0));
+      check_prefix(what);
+
+      apb_at(first + 8, 1'b0, LB_REG_STATUS, 32'h0, data, error);
+      if (error || data !== 32'h0)
+        fail($sformatf("%s: STATUS 0x%08x pslverr %0d in the first cycle after", what, data, error));
+      checking = 1'b0;
+      expect_results(32'h0, 32'h0, what);
+      reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, {what, ", FIRST_SIG0"});
+      reg_expect(LB_REG_CFG0, CFG0_RESET, 1'b0, {what, ", CFG0"});
+      wait_handshake_idle(cycle + 100);
+    end
+    run_case(1'b0, "run after both resets");
+  endtask
+
+  // STATUS WALK
+  // Each read is placed at least two clocks from the schedule's edges, because
+  // the state field is not cycle-exact, and three clocks after the one before. Phase 0 fetches nine optional words,
+  // phases have two patterns, and the case's abort falls in phase 1's last
+  // capture, so the run ends in the ending state.
+  task automatic status_at(input int access, input logic [2:0] state, input int phase,
+                           input string what);
+    logic [31:0] data;
+    bit error;
+    apb_at(access, 1'b0, LB_REG_STATUS, 32'h0, data, error);
+    @(negedge clk);
+    if (error || data !== {15'h0, req_sel_seen[access%64], 8'(phase), 4'h0, state, state != 3'd0})
+      fail($sformatf("%s: STATUS 0x%08x pslverr %0d in t0 + %0d, expected state %0d phase %0d",
+                     what, data, error, access - base, state, phase));
+  endtask
+
+  task automatic pattern_at(input int access, input int expected, input string what);
+    logic [31:0] data;
+    bit error;
+    apb_at(access, 1'b0, LB_REG_PATTERN, 32'h0, data, error);
+    if (error || data !== 32'(expected))
+      fail($sformatf("%s: PATTERN 0x%08x pslverr %0d in t0 + %0d, expected %0d", what, data,
+                     error, access - base, expected));
+  endtask
+
+  task automatic test_status_walk();
+    int t0;
+    int length;
+    int abort_at;
+    int points[$];
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    length = case_l();
+    abort_at = int'(setup_mem[10]);
+    setup_mem[10] = 0;
+    if (setup_mem[2] != 8 || request_total != 4 || shift_total != 5 * length ||
+        shift_cycle(0) < 13 || abort_at != int'(request_mem[3]) + 2 ||
+        int'(result_mem[0]) < abort_at + 12) begin
+      fail("the case does not have the expected shape");
+      return;
+    end
+
+    case_start(1'b1, 1'b0, t0);
+    points = '{5, shift_cycle(1) + 3, int'(request_mem[0]) + 4, int'(request_mem[0]) + 7,
+               shift_cycle(length + 1) + 3, shift_cycle(2 * length + 1) + 3,
+               shift_cycle(3 * length - 1) + 1, shift_cycle(3 * length + 1) + 3,
+               shift_cycle(3 * length + 1) + 6, int'(request_mem[2]) + 4, abort_at,
+               abort_at + 6};
+    for (int i = 1; i < points.size(); i++)
+      if (points[i] < points[i-1] + 3) fail($sformatf("STATUS read %0d does not fit the schedule", i));
+
+    status_at(t0 + points[0], LB_ST_FETCH, 0, "fetch of phase 0");
+    status_at(t0 + points[1], LB_ST_SHIFT, 0, "load of pattern 0");
+    status_at(t0 + points[2], LB_ST_CAPTURE, 0, "capture 0");
+    pattern_at(t0 + points[3], 1, "after capture 0");
+    status_at(t0 + points[4], LB_ST_SHIFT, 0, "load of pattern 1");
+    status_at(t0 + points[5], LB_ST_FLUSH, 0, "flush of phase 0");
+    status_at(t0 + points[6], LB_ST_COMPARE, 0, "drain of phase 0");
+    status_at(t0 + points[7], LB_ST_SHIFT, 1, "load of phase 1");
+    pattern_at(t0 + points[8], 0, "first load of phase 1");
+    status_at(t0 + points[9], LB_ST_CAPTURE, 1, "capture 0 of phase 1");
+    apb_at(t0 + points[10], 1'b1, LB_REG_CTRL, setup_mem[13] | CTRL_ABORT, data, error);
+    if (error) fail("abort refused");
+    status_at(t0 + points[11], LB_ST_STOP, 1, "abort in capture 1 of phase 1");
+    case_finish("aborted run");
+    status_at(cycle + 3, LB_ST_IDLE, 1, "after the abort");
+
+    // START WAIT
+    occ.mode = OCC_STUCK;
+    idle_cycles(4);
+    start_stuck(32'h0, t0);
+    status_at(t0 + 6, LB_ST_WAIT, 0, "start wait");
+    pattern_at(t0 + 10, 0, "start wait");
+    apb_at(t0 + 20, 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
+    expect_end(t0 + 21, "abort in the start wait");
+    checking = 1'b0;
+    status_at(cycle + 3, LB_ST_IDLE, 0, "after the start wait");
+    occ.mode = OCC_ANSWER;
+    reset_occ();
+  endtask
+
+  // A PHASE OF 2^24 PATTERNS
+  // Shifts and requests are counted only, and the waits between the PATTERN
+  // reads of probes.hex are made by time, because clock-by-clock waits would
+  // dominate the run.
+  task automatic test_pattern_wrap();
+    int t0;
+    int run_end;
+    int patterns;
+    logic [31:0] data;
+    bit error;
+    if (!load_case(case_folder)) return;
+    run_end = int'(result_mem[0]);
+    patterns = int'(program_mem[setup_mem[4]][151:128]) + 1;
+    if (probe_total < 6 || shift_total != 0 || case_l() != 1) begin
+      fail("the case is not a long run at L = 1 with its PATTERN reads");
+      return;
+    end
+    watchdog_limit = 32'h7fff_ffff;
+    case_start(1'b1, 1'b0, t0);
+    count_only = 1'b1;
+    watchdog_limit = t0 + run_end + 100_000;
+
+    for (int i = 0; i < probe_total; i++) begin
+      int access;
+      access = t0 + int'(probe_mem[i][63:32]);
+      if (access > t0 + run_end && !ended) begin
+        skip_to(t0 + run_end);
+        wait_end(t0 + run_end + 2);
+        if (end_cycle != t0 + run_end)
+          fail($sformatf("run ended in t0 + %0d, expected t0 + %0d", end_cycle - t0, run_end));
+      end
+      skip_to(access);
+      apb_at(access, 1'b0, LB_REG_PATTERN, 32'h0, data, error);
+      if (error || data !== probe_mem[i][31:0])
+        fail($sformatf("PATTERN 0x%08x pslverr %0d in t0 + %0d, expected 0x%08x", data, error,
+                       access - t0, probe_mem[i][31:0]));
+    end
+    if (!ended) fail("the run did not end before the last PATTERN read");
+    if (shift_index != patterns + 1 || request_index != patterns)
+      fail($sformatf("%0d shifts and %0d requests, expected %0d and %0d", shift_index,
+                     request_index, patterns + 1, patterns));
+    check_results("2^24 patterns");
+    checking = 1'b0;
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "case": test_case();
@@ -691,6 +1048,12 @@
       "lb4_limit_late": test_lb4_limit_late();
       "lb4_midrun": test_lb4_midrun();
       "lb4_prog_access": test_lb4_prog_access();
+      "reset_counts": test_reset_counts();
+      "prog_cmd_reset": test_prog_cmd_reset();
+      "abort_after_preset": test_abort_after_preset();
+      "both_resets_ack": test_both_resets_ack();
+      "status_walk": test_status_walk();
+      "pattern_wrap": test_pattern_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

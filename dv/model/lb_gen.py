@@ -64,6 +64,20 @@ def write_case(case, result, folder):
     values += [len(result.shifts), len(result.requests)]
     write_lines(os.path.join(folder, "result.hex"), [f"{value:08x}" for value in values])
 
+    # Registers written by the run's compares and first timeout, for runs cut by a controller reset
+    names = ("RESULT", "FAILS", "FIRST_SIG0", "FIRST_SIG1", "LAST_SIG0", "LAST_SIG1", "ERR")
+    write_lines(os.path.join(folder, "cuts.hex"),
+                [f"{cycle:08x}" + "".join(f"{snapshot[name]:08x}" for name in names)
+                 for cycle, snapshot in result.events])
+
+    # PATTERN reads of a long run, cycle and value
+    if case.description.get("long"):
+        first, last = result.first_capture, result.first_capture + (result.patterns - 1) * result.period
+        middle = result.first_capture + (result.patterns // 2) * result.period
+        cycles = [first - 1, first + 2, middle + 1, last - 1, last + 2, result.end + 6]
+        write_lines(os.path.join(folder, "probes.hex"),
+                    [f"{cycle:08x}{lbist.pattern_at(result, cycle):08x}" for cycle in cycles])
+
 
 def summary(case, result):
     registers = result.registers()

@@ -4,6 +4,8 @@ import random
 import re
 from collections import deque
 
+import numpy as np
+
 # BUILD AND SPECIFICATION CONSTANTS
 POLY_LOW = 0x1B  # x^64 + x^4 + x^3 + x + 1
 MASK64 = (1 << 64) - 1
@@ -353,8 +355,12 @@ def build_of(m):
     return _BUILDS[m]
 
 
-def phase_signature(build, n, length, settings, seed, patterns, faults=None):
+def phase_signature(build, n, length, settings, seed, patterns, faults=None, fast=None):
     """Signature of one phase without a clock, or None if an X reaches the MISR."""
+    if fast is None:
+        fast = length == 1 and faults is None and patterns > LONG_PATTERNS
+    if fast:
+        return long_phase_signature(build, n, settings, seed, patterns)
     data = PhaseData(build, n, length, settings, seed, Chains(build.chains, n, length, faults))
     for _ in range(length):
         data.shift(load=True, unload=False)
@@ -366,6 +372,110 @@ def phase_signature(build, n, length, settings, seed, patterns, faults=None):
     for _ in range(length):
         data.shift(load=False, unload=True)
     return None if data.unknown else data.signature
+
+
+# LONG PHASES
+# At L = 1 pattern p loads the PRPG value seed * x^p, and the next shift unloads it after one
+# capture, so a phase is computed on arrays of PRPG values instead of shift by shift.
+LONG_PATTERNS = 4096  # above this, phase_signature takes the array path at L = 1
+LONG_BLOCK = 4096
+LONG_CHUNK = 1 << 20
+
+
+def prpg_values(seed, count):
+    """seed * x^k for k from 0 to count - 1, as a uint64 array."""
+    jump = [times_x_power(1 << b, LONG_BLOCK) for b in range(64)]
+    rows = -(-count // LONG_BLOCK)
+    starts = np.zeros(rows, dtype=np.uint64)
+    state = seed
+    for r in range(rows):
+        starts[r] = state
+        state = apply_images(jump, state)
+
+    table = np.empty((LONG_BLOCK, rows), dtype=np.uint64)
+    table[0] = starts
+    for i in range(1, LONG_BLOCK):
+        previous = table[i - 1]
+        table[i] = (previous << np.uint64(1)) ^ ((previous >> np.uint64(63)) * np.uint64(POLY_LOW))
+    return table.T.reshape(-1)[:count]
+
+
+def long_phase_signature(build, n, settings, seed, patterns):
+    """Signature of a phase at L = 1 without faults, computed on arrays."""
+    table = tables()
+    masked = masked_chains(settings, n, 1, 0, (1 << build.chains) - 1)
+    response = [int((5 * j) % 7 == 0) for j in range(n)]
+    columns = [np.uint64(table.column(j)) for j in range(n)]
+    values = prpg_values(seed, patterns)
+
+    signature = 0
+    for first in range(0, patterns, LONG_CHUNK):
+        states = values[first:first + LONG_CHUNK]
+        loaded = []
+        for j in range(n):
+            outputs = tuple((np.bitwise_count(states & np.uint64(table.output_mask(j, i))) & 1).astype(np.uint8)
+                            for i in range(4))
+            loaded.append(weighted(settings.codes[j], outputs))
+
+        # capture, mask and compactor
+        words = np.zeros(len(states), dtype=np.uint64)
+        for j in range(n):
+            if (masked >> j) & 1:
+                continue
+            bit = loaded[j] ^ loaded[(j + 1) % n] ^ loaded[(j + 3) % n] ^ np.uint8(response[j])
+            words ^= bit.astype(np.uint64) * columns[j]
+
+        signature = times_x_power(signature, len(words)) ^ misr_sum(words)
+    return signature
+
+
+def times_x_power(value, power):
+    """value * x^power modulo the polynomial."""
+    images = [lfsr_step(1 << b) for b in range(64)]
+    result = value
+    while power:
+        if power & 1:
+            result = apply_images(images, result)
+        images = [apply_images(images, image) for image in images]
+        power >>= 1
+    return result
+
+
+def apply_images(images, value):
+    result = 0
+    for b in range(64):
+        if (value >> b) & 1:
+            result ^= images[b]
+    return result
+
+
+def misr_sum(words):
+    """MISR of a zero signature after stepping in every word of the array in order."""
+    size = 1
+    while size < len(words):
+        size *= 2
+    level = np.zeros(size, dtype=np.uint64)
+    level[size - len(words):] = words  # leading zeros add nothing
+
+    # Pairs are joined as x^span * earlier + later, the span doubling at every level.
+    span = 1
+    images = None
+    while len(level) > 1:
+        earlier, later = level[0::2], level[1::2]
+        if span <= 32:
+            high = earlier >> np.uint64(64 - span)
+            folded = high ^ (high << np.uint64(1)) ^ (high << np.uint64(3)) ^ (high << np.uint64(4))
+            moved = (earlier << np.uint64(span)) ^ folded
+        else:
+            if images is None:
+                images = [times_x_power(1 << b, span) for b in range(64)]
+            moved = np.zeros(len(earlier), dtype=np.uint64)
+            for b in range(64):
+                moved ^= ((earlier >> np.uint64(b)) & np.uint64(1)) * np.uint64(images[b])
+            images = [apply_images(images, image) for image in images]
+        level = moved ^ later
+        span *= 2
+    return int(level[0]) if len(level) else 0
 
 
 # PROGRAM WORDS
@@ -531,7 +641,7 @@ class RunEnd(Exception):
 
 class Config:
     def __init__(self, m=9, n=None, length=1, cadence=1, window=64, start_address=0, stop_on_fail=False,
-                 occ_mode=OCC_ANSWER, latency=0, abort_cycle=0):
+                 occ_mode=OCC_ANSWER, latency=0, abort_cycle=0, reset_cycle=None):
         self.m = m
         self.n = chains_of(m) if n is None else n
         self.length = length
@@ -542,6 +652,7 @@ class Config:
         self.occ_mode = occ_mode
         self.latency = latency
         self.abort_cycle = abort_cycle
+        self.reset_cycle = reset_cycle  # first cycle of a controller reset, None for none
 
     def check(self):
         low, high = legal_n(self.m)
@@ -562,6 +673,8 @@ class Config:
             problems.append("clock controller")
         if self.abort_cycle and self.abort_cycle < 2:
             problems.append("abort_cycle must be 0 or at least 2, after the start transfer")
+        if self.reset_cycle is not None and self.reset_cycle < 1:
+            problems.append("reset_cycle must follow the start")
         if problems:
             raise ModelError(", ".join(problems))
 
@@ -585,12 +698,16 @@ class Result:
         self.fetches = []  # header read cycles
         self.captures = []  # (begin, complete) cycles
         self.compares = []
+        self.cut = False  # ended by a controller reset, so nothing was written at the end
+        self.events = []  # (cycle, registers) after every compare and the first timeout
 
-    def registers(self):
+    def registers(self, done=None):
         flags = 0
         for bit in self.errors:
             flags |= 1 << bit
-        result = 1 | (1 << 1) | (int(self.passed) << 2) | (flags << 4) | (self.phases_run << 16)
+        done = not self.cut if done is None else done
+        passed = self.passed and done
+        result = 1 | (int(done) << 1) | (int(passed) << 2) | (flags << 4) | (self.phases_run << 16)
         fails = self.failing | (self.first_fail << 16)
         return {
             "RESULT": result,
@@ -601,6 +718,23 @@ class Result:
             "LAST_SIG1": self.last_signature >> 32,
             "ERR": flags,
         }
+
+    def record(self, cycle):
+        self.events.append((cycle, self.registers(done=False)))
+
+    def registers_at_reset(self, reset_cycle):
+        """Registers after a controller reset whose first cycle is reset_cycle.
+
+        A run that ended before it keeps its final values. Otherwise the values are those
+        written up to the end of cycle reset_cycle - 1, with done and pass clear.
+        """
+        if reset_cycle - 1 >= self.end and not self.cut:
+            return self.registers()
+        values = Result().registers(done=False)
+        for cycle, registers in self.events:
+            if cycle < reset_cycle:
+                values = registers
+        return values
 
 
 class Controller:
@@ -629,6 +763,17 @@ class Controller:
     def advance(self):
         self.handshake.advance()
         self.cycle += 1
+        if self.config.reset_cycle is not None and self.cycle >= self.config.reset_cycle:
+            self.cut()
+
+    def cut(self):
+        """The controller reset ends the run at once, and no result is written."""
+        result = self.result
+        result.cut = True
+        result.end = self.config.reset_cycle - 1
+        result.end_state = self.state
+        result.shifts = [shift for shift in result.shifts if shift[0] < self.config.reset_cycle]
+        raise RunEnd()
 
     def aborting(self):
         return self.abort_from is not None and self.cycle >= self.abort_from
@@ -659,6 +804,8 @@ class Controller:
     # run
     def run(self):
         try:
+            if self.config.reset_cycle is not None and self.config.reset_cycle <= 1:
+                self.cut()
             self.start_wait()
             address = self.config.start_address
             phase = 0
@@ -669,8 +816,8 @@ class Controller:
         except RunEnd:
             pass
         result = self.result
-        result.passed = (result.end_state == COMPARE and self.last_flag and result.failing == 0
-                         and not result.errors)
+        result.passed = (not result.cut and result.end_state == COMPARE and self.last_flag
+                         and result.failing == 0 and not result.errors)
         return result
 
     def start_wait(self):
@@ -735,8 +882,9 @@ class Controller:
 
         # in progress: an abort waits for the handshake
         while True:
-            if self.cycle == begin + window + 1:
+            if self.cycle == begin + window + 1 and ERR_TIMEOUT not in self.result.errors:
                 self.result.errors.add(ERR_TIMEOUT)
+                self.result.record(self.cycle)
             if self.cycle == point + LIMIT:
                 self.check_cycle(ERR_CLOCK)
             if self.handshake.completes():
@@ -793,6 +941,7 @@ class Controller:
                 result.first_signature = signature or 0
             result.failing += 1
         result.last_signature = signature or 0
+        result.record(self.cycle)
         self.check_cycle(ending=bool(self.last_flag or (self.config.stop_on_fail and failed)))
 
 
@@ -811,6 +960,9 @@ def run_program(config, memory, faults=None):
 #             "pass" (bool), "failing", "first_fail", "phases_run", "errors" (list of
 #             program, timeout, clock, aborted), "end_state" (wait, fetch, shift, capture,
 #             flush, compare) and "unknown" (list of phases whose signature holds an X)
+#   long      one last phase at L = 1 with too many patterns to run clock by clock. The schedule
+#             comes from runs of one to three patterns, the signature from the array path, and no
+#             shifts or requests are listed
 # A phase's seed may be 0, to test the program error.
 def _number(value):
     if isinstance(value, str):
@@ -894,7 +1046,7 @@ class Case:
             else:
                 golden = _number(golden_key)
             laid.append({"seed": seed, "patterns": patterns, "codes": codes, "mask": mask, "cells": cells,
-                         "golden": golden})
+                         "golden": golden, "free": free})
         return laid
 
     @staticmethod
@@ -933,6 +1085,8 @@ class Case:
         self.load_count = min(MEMORY_WORDS, start + len(words))
 
     def run(self):
+        if self.description.get("long"):
+            return long_run(self)
         return Controller(self.config, self.memory, self.faults, self.build).run()
 
     def verify(self, result):
@@ -961,6 +1115,66 @@ class Case:
             elif key != "errors" and observed[key] != wanted:
                 problems.append(f"{key} {observed[key]}, case wants {wanted}")
         return problems
+
+
+# LONG RUNS
+def with_patterns(memory, address, patterns):
+    memory = list(memory)
+    field = ((1 << 24) - 1) << HDR_COUNT
+    memory[address] = (memory[address] & ~field) | ((patterns - 1) << HDR_COUNT)
+    return memory
+
+
+def long_run(case):
+    """Result of a one-phase case whose patterns are too many to run clock by clock.
+
+    The schedule comes from runs of one to three patterns, which must step by exactly one
+    pattern period, and the signature from the array path. Shifts and requests are not listed.
+    """
+    config = case.config
+    if (len(case.phases) != 1 or case.no_last or config.length != 1 or config.abort_cycle
+            or config.reset_cycle is not None or config.occ_mode != OCC_ANSWER or case.fault_items):
+        raise ModelError("a long run needs one last phase at L = 1, an answering clock controller, "
+                         "and no abort, reset or fault")
+    phase = case.phases[0]
+    address = config.start_address
+    short = [Controller(config, with_patterns(case.memory, address, count), None, case.build).run()
+             for count in (1, 2, 3)]
+    period = config.length * config.cadence + config.window + 1
+    if any(run.errors or run.cut for run in short):
+        raise ModelError("the short runs of a long case end with an error")
+    if [b.end - a.end for a, b in zip(short, short[1:])] != [period, period]:
+        raise ModelError("the short runs are not one pattern period apart")
+    if [begin for begin, _ in short[2].captures] != [short[0].captures[0][0] + p * period for p in range(3)]:
+        raise ModelError("the captures of the short runs are not one pattern period apart")
+
+    patterns = phase["patterns"]
+    signature = phase["free"]
+    result = Result()
+    result.end = short[0].end + (patterns - 1) * period
+    result.end_state = COMPARE
+    result.fetches = list(short[0].fetches)
+    result.compares = [result.end]
+    result.phases_run = 1
+    result.signatures = [signature]
+    result.last_signature = signature
+    if signature != phase["golden"]:
+        result.failing = 1
+        result.first_signature = signature
+    result.passed = result.failing == 0
+    result.first_capture = short[0].captures[0][0]
+    result.period = period
+    result.patterns = patterns
+    result.record(result.end)
+    return result
+
+
+def pattern_at(result, cycle):
+    """PATTERN read in a cycle of a long run's phase: captures begun before it, modulo 2^24."""
+    if cycle <= result.first_capture:
+        return 0
+    begun = min(result.patterns, (cycle - result.first_capture - 1) // result.period + 1)
+    return begun % (1 << 24)
 
 
 def load_case(path):

@@ -409,3 +409,86 @@ def test_cadence_cases_share_their_signatures(prefix):
         periods.add(result.pattern_starts[1] - result.pattern_starts[0] - case.config.length * cadence)
     assert len(signatures) == 1
     assert periods == {case.config.window + 1}
+
+
+# RUNS CUT BY A CONTROLLER RESET
+@pytest.mark.parametrize("latency, abort", [(1, False), (12, False), (2, True)])
+def test_cut_run_keeps_what_its_compares_recorded(latency, abort):
+    config = lbist.Config(m=4, n=11, length=3, cadence=2, window=16, latency=latency)
+    memory = (one_phase(seed=0x51, patterns=2, last=False) + one_phase(seed=0x52, patterns=1, last=False)
+              + one_phase(seed=0x53, patterns=2))
+    if abort:
+        probe = lbist.run_program(config, memory)
+        config.abort_cycle = probe.compares[1] + 5
+    full = lbist.run_program(config, memory)
+    assert len(full.events) == full.phases_run + (lbist.ERR_TIMEOUT in full.errors)
+    for first in range(1, full.end + 3):
+        config.reset_cycle = first
+        cut = lbist.run_program(config, memory)
+        config.reset_cycle = None
+        assert cut.registers() == full.registers_at_reset(first), first
+        if first <= full.end:
+            assert cut.cut and cut.end == first - 1
+            assert cut.registers()["RESULT"] & 0b110 == 0
+            assert cut.phases_run == sum(c < first for c in full.compares)
+            assert cut.shifts == [shift for shift in full.shifts if shift[0] < first]
+        else:
+            assert not cut.cut and cut.end == full.end
+
+
+def test_cut_run_counts_the_compare_before_the_reset():
+    config = lbist.Config(m=4, n=15, length=2, window=16)
+    memory = lbist.record_words(0x77, 0x1234, 1, last=False) + one_phase(seed=0x78, patterns=1)
+    full = lbist.run_program(config, memory)
+    compare = full.compares[0]
+    config.reset_cycle = compare
+    assert lbist.run_program(config, memory).registers()["RESULT"] == 0x1
+    config.reset_cycle = compare + 1
+    registers = lbist.run_program(config, memory).registers()
+    assert registers["RESULT"] == 0x1 | (1 << 16)
+    assert registers["FAILS"] == 1 and registers["FIRST_SIG0"] == full.signatures[0] & 0xFFFFFFFF
+    assert registers["LAST_SIG1"] == full.signatures[0] >> 32
+
+
+# LONG PHASES
+def test_misr_sum_and_powers():
+    rng = random.Random(9)
+    for count in (0, 1, 2, 3, 33, 64, 65, 1000, 4097):
+        words = [rng.getrandbits(64) for _ in range(count)]
+        signature = 0
+        for word in words:
+            signature = lbist.misr_step(signature, word)
+        assert lbist.misr_sum(np.array(words, dtype=np.uint64)) == signature, count
+    value = rng.getrandbits(64)
+    stepped = value
+    for power in range(300):
+        assert lbist.times_x_power(value, power) == stepped
+        stepped = lbist.lfsr_step(stepped)
+
+
+@pytest.mark.parametrize("m, n", [(4, 15), (4, 1), (4, 2), (4, 4), (9, 33)])
+def test_long_phase_matches_shift_by_shift(m, n):
+    build = lbist.build_of(m)
+    rng = random.Random(n)
+    settings = lbist.Settings(build.chains)
+    settings.codes = [rng.randrange(8) for _ in range(build.chains)]
+    settings.mask = rng.getrandbits(n) & rng.getrandbits(n)
+    settings.cells = [(rng.randrange(n), rng.randrange(2)) for _ in range(3)]
+    for patterns in (1, 2, 7, 300):
+        seed = rng.getrandbits(64) | 1
+        slow = lbist.phase_signature(build, n, 1, settings, seed, patterns, fast=False)
+        assert lbist.long_phase_signature(build, n, settings, seed, patterns) == slow
+
+
+def test_long_run_matches_the_clock_by_clock_run():
+    description = {"m": 4, "n": 15, "l": 1, "cadence": 1, "window": 16, "long": True,
+                   "phases": [{"seed": "0x5eed24", "patterns": lbist.LONG_PATTERNS + 3,
+                               "weights": {"random": 23}}]}
+    case = lbist.Case(description, "long")
+    long = case.run()
+    full = lbist.Controller(case.config, case.memory, None, case.build).run()
+    assert long.registers() == full.registers() and long.end == full.end and full.passed
+    begins = [begin for begin, _ in full.captures]
+    for cycle in (begins[0] - 1, begins[0], begins[0] + 1, begins[100] + 1, begins[-1], begins[-1] + 1,
+                  full.end + 6):
+        assert lbist.pattern_at(long, cycle) == sum(begin < cycle for begin in begins) % (1 << 24)
