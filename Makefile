@@ -32,6 +32,12 @@ lint:
 	    2>&1 | tee build/lint/mux_verilator_m$$m.log; \
 	  slang -Werror --top gd_chain_mux -G M=$$m rtl/gd_chain_mux.v 2>&1 | tee build/lint/mux_slang_m$$m.log; \
 	done
+	echo "format check"
+	unformatted=""; \
+	for file in rtl/*.v rtl/include/*.vh; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -n "$$unformatted" ]; then echo "not formatted by verible:$$unformatted"; exit 1; fi
 
 # ELABORATION
 # Yosys prints loop, driver and frontend findings as warnings, so the log is searched as well.
@@ -74,8 +80,8 @@ mutants:
 # FORMAL PROOFS AT M = 4
 # Every task has its own work folder and status database, so the tasks run side
 # by side, the longest first. A task passes only with its DONE (PASS) line.
-FORMAL_TASKS := shift_seq:progress lbist:bmc diag_decoder:bmc diag_decoder:prove shift_seq:queue \
-  lbist:reach
+FORMAL_TASKS := lbist_xmask:cover lbist_xmask:bmc shift_seq:progress lbist:bmc diag_decoder:bmc \
+  diag_decoder:prove shift_seq:queue lbist:reach
 
 formal:
 	rm -rf build/formal

@@ -10,9 +10,11 @@ pins and checks the codec clock by clock. Expected values never come from the
 RTL.
 
 Two units also have a testbench of their own, because the top level reaches
-their corners too slowly: the diagnosis decoder (every single and double
-failure among 511 chains, against galois) and the stream front end with the
-index decoder (bit exactness across channel changes).
+their corners too slowly. The diagnosis decoder testbench runs every single
+and double failure among 511 chains. In ``make test`` the singles and 1,000
+sampled doubles are also decoded by galois, and ``make crosscheck`` decodes
+every double with it. The testbench of the stream front end with the index
+decoder checks bit exactness across channel changes.
 
 A second reader of the stream (``dv/model/stream_check.py``) is written from
 the stream format and schedule of the specification and shares no code with
@@ -247,14 +249,18 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in a checker bound into
-``gd_codec`` (``dv/tb/gd_tb_cover.sv``), next to the four that the unit
-checkers in ``dv/sva/`` carry. They count in the coverage run, which builds both
-testbenches with line and user coverage, runs the whole suite and merges the
-data of both builds. Every point must be hit at least once, and a point that
-the suite does not reach is reported as a failure, never dropped. A group
-below is written as one statement per member, because a cover statement in a
-generate loop is counted as a single point.
+The codec's cover points are ``cover property`` statements in a checker
+bound into ``gd_codec`` (``dv/tb/gd_tb_cover.sv``), listed below, and four in
+the unit checkers ``gd_shift_seq_chk`` (three) and ``gd_capture_hs_chk`` (one)
+in ``dv/sva/``. The controller's cover points are in its bound checkers and
+are listed in a second table. They count in the coverage run, which builds
+every testbench with line and user coverage, runs the whole suite and merges
+the data. A point is counted once per source file and label, so
+``gd_capture_hs_chk``, which is bound into both tops, adds one point. Every
+point must be hit at least once, and a point that the suite does not reach is
+reported as a failure, never dropped. A group below is written as one
+statement per member, because a cover statement in a generate loop is counted
+as a single point.
 
 .. list-table::
    :header-rows: 1
@@ -317,15 +323,59 @@ generate loop is counted as a single point.
      - the register domain is in reset while a stream is open
      - register reset and stream open
 
+The controller's 43 cover points are in the checkers below, all in
+``dv/sva/``. The ``gd_lb_*`` checkers are bound in the controller's testbench
+and in the system test, and ``gd_chain_mux_chk`` in the system test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - points
+     - what they record
+   * - ``gd_lb_regs_chk.sv``
+     - 12
+     - a start, an abort of a busy run, a ``CTRL`` write refused while busy,
+       a transfer in reset, a program read, a recorded compare, pass, done
+       without pass, the first failing phase, an error event meeting its
+       clear, the end of a run the registers do not own, a rising ``irq``
+   * - ``gd_lb_seq_chk.sv``
+     - 9
+     - each way a run ends (complete, stop on fail, program error, clock
+       error, an abort with no handshake open, an abort in the cycle the
+       handshake completes, a register reset), the capture timeout and the
+       stop state
+   * - ``gd_lb_prog_chk.sv``
+     - 6
+     - a header-only and a full record, a zero seed, the end of the memory,
+       an APB program read and an abort during a fetch
+   * - ``gd_lb_prpg_chk.sv``
+     - 5
+     - a load shift, a flush shift, shifts on consecutive clocks, a shift with
+       every chain active and a reseed
+   * - ``gd_lb_misr_chk.sv``
+     - 5
+     - a compacted word, words on consecutive clocks and after a gap, a golden
+       match and a MISR clear with a non-zero signature
+   * - ``gd_lb_xmask_chk.sv``
+     - 3
+     - a masked cell, a chain masked for the phase and a word with an
+       unmasked 1 from every active chain
+   * - ``gd_chain_mux_chk.sv``
+     - 3
+     - ownership moving to the controller and back to the codec, and a
+       request that outlives the controller's hold on the chains
+
 The coverage run is started with ``python3 dv/run_tests.py --coverage``
 (``--details`` lists every line and arm not covered). It builds into
-``build/cov/`` and adds the unit testbenches, which write their own data when
-``COVERAGE_DATA`` names a folder. ``dv/coverage_report.py`` then counts the
-lines and the branch arms (if and else, case items, both arms of ``?:``) of
-every file of ``rtl/gd_codec.f``. A line or arm counts as covered if any
-instance of its module reaches it in either build. The run fails below 90 %
-of lines or of arms in total, on a missed cover point, on data it cannot
-parse and on a file without data. An exclusion in
+``build/cov/`` and adds the unit testbenches, the controller's testbench and
+the system test, which write their own data when ``COVERAGE_DATA`` names a
+folder. ``dv/coverage_report.py`` then counts the lines and the branch arms
+(if and else, case items, both arms of ``?:``) of every file of
+``rtl/gd_codec.f`` and ``rtl/gd_lbist.f``. A line or arm counts as covered if
+any instance of its module reaches it in any of the merged runs. The run fails
+below 90 % of lines or of arms in total, on a missed cover point, on data it
+cannot parse and on a file without data. An exclusion in
 ``dv/coverage_exclusions.txt`` names a file, a line, a range or a pattern and
 gives its reason, and an exclusion that matches nothing also fails the run.
 
@@ -368,19 +418,30 @@ checker, so the simulations check it at M = 9 as well.
        of a run, so the assumptions are not contradictory
      - cover, depth 60
 
+``gd_lbist_xmask.sby`` is a miter of two controllers at M = 4 that share
+their resets, APB writes and acknowledge, and whose chain tails may differ
+only in masked positions (a chain at or above N, a chain in the phase mask, or
+a valid cell entry at its unload cycle). Task ``bmc`` proves to depth 58 that
+the two MISR signatures, the result registers and every output port stay
+equal, which takes one phase through its compare. Unwritten program words
+differ between the copies, so the harness writes the program itself. It is
+one phase of one pattern with L = 2, cadence 1 and W = 16, and the phase mask,
+two cell entries and N are free but shared. Task ``cover`` reaches a
+difference under each kind of mask and a compare after one. Because the
+property needs two copies, it has no concurrent assertion in a bound checker.
+
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line RTL faults of the codec drawn once
-with ``shuf`` by ``dv/mutants/draw.py``, half of them in control logic, and 15
-rows over the logic BIST units added by a later draw (``draw.py --add 15
---list rtl/gd_lbist.f``), which runs each against the controller's tests at
-M = 4. They are
-deliberate test bugs. ``make mutants`` applies each to a copy of the tree and
-runs the test named in its row, after checking that the test passes on the
-unmutated copy. A mutant is killed when its test fails or the cycle watchdog
-fires. A survivor is either proved equivalent with eqy (``dv/mutants/eqy/``)
-or waived with a reason in the table, two at most.
+``dv/mutants/table.csv`` holds 30 one-line RTL faults of the codec, drawn once
+with ``shuf`` by ``dv/mutants/draw.py``, half of them in control logic. A later
+draw (``draw.py --add 15 --list rtl/gd_lbist.f``) added 15 rows over the logic
+BIST units, which run against the controller's tests at M = 4.
+``make mutants`` applies each fault to a copy of the tree and runs the test
+named in its row, after checking that the test passes on the unmutated copy. A
+mutant is killed when its test fails or the cycle watchdog fires. A survivor
+is either proved equivalent with eqy (``dv/mutants/eqy/``) or waived with a
+reason in the table, two at most.
 
 CI run
 ------
@@ -501,9 +562,9 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
      - one-phase pass, every flag combination, 256 reseed-only phases, a
        failing then a passing phase, stop on fail
    * - sizes
-     - N = 32, 33, 511 (and 1 to 15 at M = 4), L = 1, 2, 8,192, cadence 1 to
-       8 with one signature, weight density over at least 65,536 load shifts
-       with all seven codes
+     - N = 32, 33 and 511 (and 1, 2, 3, 13 and 15 at M = 4), L = 1, 2,
+       8,192, cadence 1 to 8 with one signature, weight density over at least
+       65,536 load shifts with all seven codes
    * - X and faults
      - X on a masked chain and on eight masked cells on several seeds, the
        same X unmasked failing, a stuck-at tail failing in the right first

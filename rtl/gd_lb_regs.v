@@ -3,9 +3,9 @@ module gd_lb_regs #(
     parameter integer M = 9
 ) (
     input wire clk,
-    input wire rst_n,           // register domain
+    input wire rst_n,        // register domain
     input wire rst_early_n,
-    input wire ctl_rst_n,       // controller domain
+    input wire ctl_rst_n,    // controller domain
 
     // APB4 SLAVE
     input  wire [11:0] paddr,

@@ -175,7 +175,7 @@ def render(chains, columns):
     ]
     for chain in reversed(range(CHAINS)):
         taps = [tap for outputs in chains[chain] for tap in outputs]
-        lines.append("    %s%s  // chain %d" % (literal(taps, TAP_W), "," if chain else "", chain))
+        lines.append("  %s%s  // chain %d" % (literal(taps, TAP_W), "," if chain else "", chain))
     lines += [
         "};",
         "",
@@ -184,7 +184,7 @@ def render(chains, columns):
         "localparam [%d:0] LB_COL_TAPS = {" % (CHAINS * TAPS * TAP_W - 1),
     ]
     for chain in reversed(range(CHAINS)):
-        lines.append("    %s%s  // chain %d" % (literal(columns[chain], TAP_W), "," if chain else "",
+        lines.append("  %s%s  // chain %d" % (literal(columns[chain], TAP_W), "," if chain else "",
                                                 chain))
     lines.append("};")
     return "\n".join(lines) + "\n"
