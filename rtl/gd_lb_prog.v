@@ -17,6 +17,7 @@ module gd_lb_prog #(
     input  wire [ 7:0] seq_start_addr,
     input  wire        seq_fetch_first,
     input  wire        seq_fetch_next,
+    input  wire        seq_abort_pending,
     output wire        prog_fetch_done,
     output wire        prog_fetch_error,
     output wire        prog_phase_last,
@@ -76,7 +77,6 @@ module gd_lb_prog #(
   wire [     LB_ADDR_W-1:0] header_addr;
   wire                      word_read;
   wire                      fetch_read;
-  wire                      fetch_cancel;
 
   assign header_ok = header_seen_q && !header_seed_zero;
   assign fetch_going = header_ok || (word_seen_q != {OPTIONAL_WORDS{1'b0}});
@@ -88,13 +88,11 @@ module gd_lb_prog #(
   assign header_request = seq_fetch_first || seq_fetch_next;
   assign header_read = seq_fetch_first || (seq_fetch_next && !addr_end);
   assign header_addr = seq_fetch_first ? seq_start_addr : addr_q[LB_ADDR_W-1:0];
-  assign word_read = words_left && !addr_end && !header_request;
-  assign fetch_read = header_read || word_read;
 
-  // A fetch cut short by an abort keeps reading after the run has ended, because this unit does
-  // not see the end of a run. A start or a program access stops it, so the leftover reads never
-  // reach a new run or the APB.
-  assign fetch_cancel = reg_start || reg_prog_cmd_valid;
+  // A pending abort ends the run in this cycle, so the word due now is not read and the fetch
+  // falls back to idle.
+  assign word_read = words_left && !addr_end && !header_request && !seq_abort_pending;
+  assign fetch_read = header_read || word_read;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,9 +101,9 @@ module gd_lb_prog #(
       plan_q        <= {OPTIONAL_WORDS{1'b0}};
       addr_q        <= {FETCH_ADDR_W{1'b0}};
     end else begin
-      header_seen_q <= header_read && !fetch_cancel;
-      word_seen_q <= (word_read && !fetch_cancel) ? word_pick : {OPTIONAL_WORDS{1'b0}};
-      plan_q <= (word_read && !fetch_cancel) ? (plan_now & ~word_pick) : {OPTIONAL_WORDS{1'b0}};
+      header_seen_q <= header_read;
+      word_seen_q   <= word_read ? word_pick : {OPTIONAL_WORDS{1'b0}};
+      plan_q        <= word_read ? (plan_now & ~word_pick) : {OPTIONAL_WORDS{1'b0}};
       if (header_read) addr_q <= {1'b0, header_addr} + 1'b1;
       else if (word_read) addr_q <= addr_q + 1'b1;
     end

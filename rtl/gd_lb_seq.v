@@ -24,6 +24,7 @@ module gd_lb_seq #(
     // FETCH
     output wire        seq_fetch_first,
     output wire        seq_fetch_next,
+    output wire        seq_abort_pending,
     input  wire        prog_fetch_done,
     input  wire        prog_fetch_error,
     input  wire        prog_phase_last,
@@ -398,6 +399,7 @@ module gd_lb_seq #(
   assign seq_start_addr                = start_addr_q;
   assign seq_fetch_first               = fetch_first;
   assign seq_fetch_next                = fetch_next;
+  assign seq_abort_pending             = abort_pending;
   assign seq_shift                     = shift;
   assign seq_flush                     = shift && in_flush;
   assign seq_unload                    = shift && (in_flush || unload_q);

@@ -12,6 +12,7 @@ module gd_lb_prog_chk #(
     input logic [               7:0] seq_start_addr,
     input logic                      seq_fetch_first,
     input logic                      seq_fetch_next,
+    input logic                      seq_abort_pending,
     input logic                      prog_fetch_done,
     input logic                      prog_fetch_error,
     input logic                      prog_seed_load,
@@ -43,12 +44,10 @@ module gd_lb_prog_chk #(
   logic fetch_read;
   logic word_used;
   logic header_request;
-  logic cancel;
 
   assign fetch_read = ram_en && !reg_prog_cmd_valid;
   assign word_used = header_seen_q || (word_seen_q != '0);
   assign header_request = seq_fetch_first || seq_fetch_next;
-  assign cancel = reg_start || reg_prog_cmd_valid;
 
   // SHADOW PROGRAM
   // The memory is never reset, so the shadow only learns from APB writes.
@@ -93,8 +92,8 @@ module gd_lb_prog_chk #(
       header_addr_q    <= '0;
     end else begin
       words_expected_q <= words_expected;
-      if (cancel || prog_fetch_done || prog_fetch_error) pending_q <= 1'b0;
-      if (header_request && !prog_fetch_error && !cancel) begin
+      if (seq_abort_pending || prog_fetch_done || prog_fetch_error) pending_q <= 1'b0;
+      if (header_request && !prog_fetch_error) begin
         pending_q     <= 1'b1;
         age_q         <= '0;
         words_q       <= '0;
@@ -112,6 +111,9 @@ module gd_lb_prog_chk #(
 
   a_no_apb_with_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) !(reg_prog_cmd_valid && header_request));
+
+  a_no_read_on_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_abort_pending && fetch_read));
 
   a_apb_owns_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,13 +142,14 @@ module gd_lb_prog_chk #(
       pending_q && !header_request && fetch_read |-> ram_addr == next_addr[LB_ADDR_W-1:0]);
 
   // FETCH RESULT
-  // A header that is not an error gives exactly one done, at the latest ten clocks after its read.
+  // A header that is not an error gives exactly one done, at the latest ten clocks after its read,
+  // unless an abort ends the run first.
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) prog_fetch_done |-> pending_q);
 
   a_done_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending_q && age_q >= 4'(MOST_WORDS) |-> prog_fetch_done || prog_fetch_error || cancel);
+      pending_q && age_q >= 4'(MOST_WORDS) |-> prog_fetch_done || prog_fetch_error);
 
   a_done_or_error :
   assert property (@(posedge clk) disable iff (!rst_n) !(prog_fetch_done && prog_fetch_error));
@@ -183,9 +186,40 @@ module gd_lb_prog_chk #(
   c_apb_read :
   cover property (@(posedge clk) disable iff (!rst_n) reg_prog_cmd_valid && !reg_prog_cmd_write);
 
+  c_abort_in_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_abort_pending && word_used && !prog_fetch_done && !prog_fetch_error);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+
+// The sequencer's run state is not visible inside gd_lb_prog, so this check is bound at the top
+// and reads the SRAM enable through the instance path.
+/* verilator lint_off DECLFILENAME */
+module gd_lb_prog_run_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_prog_cmd_valid,
+    input logic seq_busy,
+    input logic abort_end,  // end cycle of an aborted run
+    input logic ram_en
+);
+
+  // The reset only disables the property here, it is not flopped.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // FETCH INSIDE A RUN
+  // Outside APB program accesses the SRAM is read only while a run is active, and not in the end
+  // cycle of an aborted run.
+  a_read_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && !reg_prog_cmd_valid |-> seq_busy && !abort_end);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+/* verilator lint_on DECLFILENAME */
 
 bind gd_lb_prog gd_lb_prog_chk #(
     .M(M)
@@ -200,6 +234,7 @@ bind gd_lb_prog gd_lb_prog_chk #(
     .seq_start_addr    (seq_start_addr),
     .seq_fetch_first   (seq_fetch_first),
     .seq_fetch_next    (seq_fetch_next),
+    .seq_abort_pending (seq_abort_pending),
     .prog_fetch_done   (prog_fetch_done),
     .prog_fetch_error  (prog_fetch_error),
     .prog_seed_load    (prog_seed_load),
@@ -213,4 +248,13 @@ bind gd_lb_prog gd_lb_prog_chk #(
     .ram_rdata         (ram_rdata),
     .header_seen_q     (header_seen_q),
     .word_seen_q       (word_seen_q)
+);
+
+bind gd_lbist gd_lb_prog_run_chk u_lb_prog_run_chk (
+    .clk               (clk),
+    .rst_n             (ctl_rst_n),
+    .reg_prog_cmd_valid(reg_prog_cmd_valid),
+    .seq_busy          (seq_busy),
+    .abort_end         (seq_err_event[LB_ERR_ABORTED]),
+    .ram_en            (u_prog.ram_en)
 );
