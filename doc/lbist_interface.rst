@@ -178,9 +178,9 @@ software must see it low before the codec uses the clock controller again, for
 example after a run that ended at the limit.
 
 Software must not start a test while the tester runs a codec stream or the
-codec's capture handshake is open. While
-``lb_chain_sel`` is high the codec's shift enable must be low, and while
-``lb_req_sel`` is high the codec's capture request must be low.
+codec's capture handshake is open. While ``lb_chain_sel`` is high the codec's
+shift enable must be low, and while ``lb_req_sel`` is high the codec's capture
+request must be low.
 
 Program
 -------
@@ -362,7 +362,8 @@ read is made in the first cycle h ≥ t0 + 1 in which the handshake is idle.
 Phase
 ~~~~~
 
-A phase with P = pattern count − 1 + 1 patterns runs:
+A phase of P patterns, where P is the value of header bits [151:128] plus 1,
+runs these steps:
 
 1. the fetch of its record
 2. load 0: L load shifts, not compacted
@@ -649,8 +650,8 @@ and the logic behind it is in reset from then until three clocks after the
 release. Assertion is synchronous on purpose, so that neither domain can see
 the other half cleared, and ``clk`` must run while a pin is low. A reset pulse
 must last at least three clocks, and at power-up both pins must be held low
-for at least three clocks with ``clk`` running. From the
-first cycle after the release every output is known.
+for at least three clocks with ``clk`` running. From the first cycle after the
+release every output is known.
 
 ``rst_n`` alone resets the controller: fetch, phase registers, sequencer,
 PRPG, mask, compactor and MISR. A run ends at once. ``lb_chain_sel``,
@@ -672,9 +673,10 @@ refused if the aborted run is still active.
 
 The capture handshake, with its acknowledge synchronizer, is reset only when
 ``rst_n`` and ``presetn`` are asserted together. The clock controller must be
-reset with them, so that its acknowledge is low when they end. After any reset, and at every start, the controller makes
-no shift and raises no request until the handshake is idle. The program
-memory is never reset, and its contents are undefined at power-up.
+reset with them, so that its acknowledge is low when they end. After any
+reset, and at every start, the controller makes no shift and raises no request
+until the handshake is idle. The program memory is never reset, and its
+contents are undefined at power-up.
 
 Circuit-under-test model
 ------------------------
