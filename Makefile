@@ -106,8 +106,9 @@ synth:
 	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_units
 
 # LAYOUT
-# The full build does not route in 24 GiB, so the codec is laid out whole at M = 4 and the units
-# whose paths widen with the chain count are laid out alone at M = 9. At most two runs share the host.
+# The full build is above the 40,000 cells up to which a block is laid out whole, so the codec is laid
+# out whole at M = 4 and the units whose paths widen with the chain count alone at M = 9. At most two
+# runs share the host.
 PNR_RUNS := gd_codec:4 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 gd_index_dec:9 \
   gd_bch_compactor:9
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk

@@ -245,6 +245,33 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
        its request in the first cycle of the reset, and one that would begin
        a cycle later raises none, at three clock-controller latencies
      - no
+   * - ``dict_write_reset_sweep``
+     - a write whose command is issued in every cycle from three before to
+       five after the cycle t in which the pin is first sampled low, on 1, 4
+       and 16 channels. Up to t the new word is read, at t + 1 and t + 2 the
+       old or the new word whole, and from t + 3 the old word
+     - no
+   * - ``capture_edge_sweep``
+     - a capture that begins in every cycle from t − 1 to t + 5, at cadences
+       1, 2, 4 and 8 and latencies 0 and 20. One that begins by t + 2 raises
+       its request and completes, one that begins later raises none, and no
+       load shift shows from t + 3
+     - no
+   * - ``mode_apb_reset_sweep``
+     - a stream that opens in every cycle from t − 1 to t + 5 and from the
+       release to six cycles after it, with the written or the reset modes
+       checked through the shifts, the words and the capture window
+     - no
+   * - ``handshake_reset_sweep``
+     - either pin falling first, staggered by 0 to 5 cycles, with the
+       request checked on every cycle up to t + 12 and a normal stream after
+       it
+     - no
+
+The sweeps take the reset cycle t from the pins. The capture sweep places
+its reset around the cycle in which each capture begins, which it takes from
+a run of the design without a reset, after checking that run against the
+specification's shift and request rules.
 
 Cover points
 ------------
@@ -452,8 +479,9 @@ in ``build/cov/run.json``. ``make coverage`` reports on that run and repeats
 the suite only when a source has changed, so the testbenches built without
 coverage are used only by the mutant runs and by hand. Each model process
 gets a batch of cases, because galois compiles its decoder once per process.
-The testbench initial block, a single C++ function of about 90,000 lines, is
-compiled without optimization. Every mutant starts from the objects and
+Verilator turns the testbench's initial block into one very large C++
+function, which is compiled without optimization, as are the controller
+testbench's largest generated files. Every mutant starts from the objects and
 vectors of its test on the unmutated copy, so only the C++ that the fault
 changes is recompiled, and its test stops at the first failure. The formal
 tasks run side by side, and ``.ci/run`` runs them beside the other targets.
@@ -583,6 +611,14 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
        ``lb4_limit_late``, ``lb4_midrun`` (a controller reset and a register
        reset alone in shift, capture and compare, with an APB access in the
        first cycle after each), ``lb4_prog_access``
+   * - resets and status
+     - ``prog_cmd_reset`` (a ``PROG_CMD`` in the last cycle before a
+       controller reset and one inside it), ``abort_after_preset`` (a
+       ``CTRL`` abort during and after a register reset that aborted the
+       run), ``both_resets_ack`` (both resets while the acknowledge is high),
+       ``reset_counts`` (a controller reset at every compare and the cycle
+       after it, with the results checked against the model's cut run), and
+       ``status_walk`` (every ``STATUS`` state code)
 
 The system test (``dv/lbist/system/``) puts ``gd_codec``, ``gd_lbist`` and
 ``gd_chain_mux`` on one set of chains and one clock controller, with the
