@@ -50,8 +50,10 @@ DIRECTED = (
 )
 
 # The controller's scripts build two testbenches each and run every case in one
-# step, so they get a multiple of the step time.
-UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4}
+# step, so they get a multiple of the step time. The diagnosis decoder's script
+# builds both sizes and runs every single and double failure at N = 511 in one
+# step, which takes close to the step time on a quiet host.
+UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4, "diag_decoder": 3}
 
 # These pick their reset point from the seed, so they run on four seeds from --seed.
 SEEDED = ("codec_reset", "apb_reset", "handshake_reset", "mode_apb_reset")
