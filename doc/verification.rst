@@ -491,15 +491,11 @@ tasks run side by side, and ``.ci/run`` runs them beside the other targets.
 
    * - run
      - wall time
-   * - ``.ci/run`` in a fresh clone, six cores, with the controller
-     - 50 min 43 s (four layout runs and a second CI run shared the host)
-   * - ``.ci/run`` in a fresh clone, pinned to two cores, with the controller
-     - not measured (two runs were stopped beside the layout runs, after 33
-       and 36 minutes in ``make test``)
-   * - ``.ci/run`` in a fresh clone, pinned to two cores, codec only
-     - 30 min 38 s (other builds ran on the remaining cores)
-   * - ``.ci/run`` in a fresh clone, eight cores, codec only
-     - 16 min 32 s (a layout run used four of the cores)
+   * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
+     - 30 min 1 s (layout runs shared the host)
+   * - ``.ci/run`` in a fresh clone, pinned to two cores
+     - not measured (two earlier runs were stopped beside the layout runs,
+       after 33 and 36 minutes in ``make test``)
 
 Sign-off runs outside CI
 ------------------------
@@ -545,14 +541,18 @@ CI run allows or needs the flow's PDK files.
        the reset values. The bound checkers and cover points read RTL
        internals, so they are not part of either netlist run.
 
-For this state of the design, ``make gls`` and ``make synth
-GD_TOP=gd_lbist`` were run and passed. ``make crosscheck`` and the codec's
-``make synth`` were run before the one-line change to the fail log's ready,
-which the decoder unit testbench of the cross-check does not contain. The
-layout runs were started by ``make pnr`` with the current SDC. The runs of
-``gd_codec`` at M = 4 and ``gd_shift_seq`` finished and passed, and the other
-four were still routing when the work stopped, so the README gives their
-figures from earlier runs. The controller has no layout run.
+For this state of the design we ran the codec's ``make synth``,
+``make crosscheck`` and ``make synth GD_TOP=gd_lbist``, and each passed.
+``make gls`` passed on the same codec RTL. ``make pnr`` ran with the current
+SDC, and the runs of ``gd_shift_seq``, ``gd_diag_decoder``, ``gd_index_dec``,
+``gd_bch_compactor`` and ``gd_dict_store`` at M = 9 finished and passed. The
+flow of ``gd_dict_store`` stopped after detailed routing when its first
+``make pnr`` was stopped, and a second ``make pnr`` of that run finished it
+from the routed database. The run of ``gd_codec`` at M = 4 on the current RTL
+did not finish. Its detailed routing was killed when the host ran out of
+memory beside a CI run, and the resumed routing was stopped to free the host.
+Its README row is the earlier run on the RTL before the fail log's one-gate
+change, which passed. The controller has no layout or gate-level run.
 
 Logic BIST controller
 ---------------------
