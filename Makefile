@@ -9,9 +9,12 @@ DESIGN_FILES := -f rtl/gd_codec.f dv/models/fakeram7_256x256.v
 CHECKER_FILES := -f dv/sva/gd_sva.f
 LB_DESIGN_FILES := -f rtl/gd_lbist.f dv/models/fakeram7_256x256.v
 LB_CHECKER_FILES := -f dv/sva/gd_lb_sva.f
+MB_BUILDS := 4:11 2:5
+MB_DESIGN_FILES := -f rtl/gd_mbist.f dv/models/fakeram7_2048x39.v
+MB_CHECKER_FILES := -f dv/sva/gd_mb_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls
+.PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls lbist_long
 
 # LINT
 lint:
@@ -31,6 +34,14 @@ lint:
 	  verilator --lint-only -Wall --top-module gd_chain_mux -GM=$$m rtl/gd_lint.vlt rtl/gd_chain_mux.v \
 	    2>&1 | tee build/lint/mux_verilator_m$$m.log; \
 	  slang -Werror --top gd_chain_mux -G M=$$m rtl/gd_chain_mux.v 2>&1 | tee build/lint/mux_slang_m$$m.log; \
+	done
+	for build in $(MB_BUILDS); do \
+	  n=$${build%:*}; a=$${build#*:}; \
+	  echo "lint gd_mbist NMEM=$$n ADDR_W=$$a"; \
+	  verilator --lint-only -Wall --top-module gd_mbist -GNMEM=$$n -GADDR_W=$$a \
+	    rtl/gd_lint.vlt $(MB_DESIGN_FILES) $(MB_CHECKER_FILES) 2>&1 | tee build/lint/mbist_verilator_n$$n.log; \
+	  slang -Werror --top gd_mbist -G NMEM=$$n -G ADDR_W=$$a \
+	    $(MB_DESIGN_FILES) $(MB_CHECKER_FILES) 2>&1 | tee build/lint/mbist_slang_n$$n.log; \
 	done
 	echo "format check"
 	unformatted=""; \
@@ -59,6 +70,18 @@ elab:
 	    fi; \
 	  done; \
 	done
+	for build in $(MB_BUILDS); do \
+	  n=$${build%:*}; a=$${build#*:}; \
+	  echo "elab gd_mbist NMEM=$$n ADDR_W=$$a"; \
+	  log=build/elab/gd_mbist_n$$n.log; \
+	  if ! yosys -q -l $$log \
+	    -p "read_slang --top gd_mbist -G NMEM=$$n -G ADDR_W=$$a --blackboxed-module fakeram7_2048x39 -f rtl/gd_mbist.f dv/models/fakeram7_2048x39.v; hierarchy -check -top gd_mbist; script syn/elab.ys"; then \
+	    grep -E 'attribute .src|ERROR' $$log | sort -u; exit 1; \
+	  fi; \
+	  if grep -E -i 'warning:|logic loop|conflicting driver|no driver|latch inferred' $$log; then \
+	    echo "elab gd_mbist NMEM=$$n: findings in $$log"; exit 1; \
+	  fi; \
+	done
 
 # TESTS
 # The suite runs on the testbenches built with line and user coverage and is
@@ -66,6 +89,7 @@ elab:
 test:
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_codec_regs.h
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_lbist_regs.h
+	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_mbist_regs.h
 	$(PYTHON) dv/run_tests.py --keep-coverage
 
 # COVERAGE
@@ -106,10 +130,10 @@ synth:
 	TMPDIR=/tmp $(FLOW) $(SYNTH_UNITS) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_units
 
 # LAYOUT
-# The full build is above the 40,000 cells up to which a block is laid out whole, so the codec is laid
-# out whole at M = 4 and the units whose paths widen with the chain count alone at M = 9. At most two
-# runs share the host.
-PNR_RUNS := gd_codec:4 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 gd_index_dec:9 \
+# The codec's full build is above the 40,000 cells up to which a block is laid out whole, so the codec
+# is laid out whole at M = 4 and the units whose paths widen with the chain count alone at M = 9. The
+# logic BIST controller is laid out whole at M = 9. At most two runs share the host.
+PNR_RUNS := gd_codec:4 gd_lbist:9 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 gd_index_dec:9 \
   gd_bch_compactor:9
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 

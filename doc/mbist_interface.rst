@@ -146,7 +146,8 @@ A repair set holds two rows and two columns, each with a valid bit.
 - Row repair uses two spare rows of four 36-bit words in flops. A valid entry
   whose row equals the access's row takes the access, entry 0 first when both
   match. A write updates the spare word and also writes the macro. A read
-  returns the spare word. The spare rows are not column shifted.
+  also reads the macro and returns the spare word. The spare rows are not
+  column shifted.
 
 Both halves act on every functional access and on every access of a verify
 pass. A raw access bypasses both: it writes and reads the 38 physical
@@ -164,7 +165,8 @@ same address returns the new data. ``fn_rdata`` of memory k is 0 in every cycle
 that is not cycle t + 2 of an accepted read.
 
 An access is dropped when ``mb_busy[k]`` is high in cycle t: nothing is
-written, its read returns 0 in cycle t + 2, and ``ERR`` bit 8 + k is set. An
+written, its read returns 0 in cycle t + 2, and ``ERR`` bit 8 + k reads 1 from
+cycle t + 2. An
 access is ignored without an error when the functional domain is in reset in
 cycle t.
 
@@ -348,7 +350,9 @@ Abort
 An abort is a ``CTRL`` write with bit 1 set, accepted in cycle A while a run
 is active. If the run has not ended by cycle A + 1, no operation is issued
 from cycle A + 2, the run ends in cycle E = A + 7 as aborted, and nothing is
-written to the live sets. The run reads done, aborted and not passed. A run
+written to the live sets. A repair run whose raw pass has not ended by cycle
+A + 1 stages nothing, and its outcomes read 0. The run reads done, aborted and
+not passed. A run
 whose end cycle is A + 1 or earlier ends as it would have, and the abort has
 no effect. An abort while no run is active has no effect.
 
@@ -384,8 +388,10 @@ spares: 0 RRCC, 1 RCRC, 2 RCCR, 3 CRRC, 4 CRCR, 5 CCRR.
 - At the start of a repair run, each analyzer begins with the live set of its
   memory, and drops from its order the first r entries R and the first c
   entries C, where r and c are the valid rows and columns of the live set.
-  With ``MODE`` bit 3 (fresh) set, each begins with an empty set and its whole
-  order.
+  With ``MODE`` bit 3 (fresh) set, each begins with an empty set (all fields
+  0) and its whole order. The live set is taken as it is, so the row and column
+  fields of its invalid entries are carried along until an allocation writes
+  them.
 - For each fail word an analyzer computes U, the failing columns not in its
   column set. If its row set holds the word's row, or U is empty, nothing
   changes. Otherwise the next entry of its order decides. R puts the row in
@@ -463,8 +469,8 @@ transfer takes two cycles.
      - ``STATUS``
      - RO
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
-       flag, [6] the current or last run was the power-on run, [7] the
-       current pass is a verify pass
+       flag, [6] the current or last run was the power-on run, [7] a verify
+       pass is running (from its first cycle P to the run's end E)
    * - 0x014
      - ``ERR``
      - W1C
@@ -591,7 +597,9 @@ passed from cycle R + 1, and ``mb_done`` rises with ``mb_pass`` low. Fail words
 in the pipeline in cycle R are not counted. The live and staged sets, the
 results, the registers and ``ERR`` keep their values. Functional accesses in
 the reset are ignored, and an access in the first cycle after it is served.
-A start in the first cycle after it is accepted.
+A start in the first cycle after it is accepted. A start whose cycle S + 1
+falls in the reset begins no run and clears no result, and the run reads done,
+aborted and not passed from cycle S + 2.
 
 ``presetn`` alone returns the registers, ``ERR``, the results and the solution
 to their reset values and sets the power-on flag. A running test is aborted as

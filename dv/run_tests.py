@@ -49,11 +49,12 @@ DIRECTED = (
     "handshake_reset_sweep",
 )
 
-# The controller's scripts build two testbenches each and run every case in one
-# step, so they get a multiple of the step time. The diagnosis decoder's script
+# The controller's and the memory BIST's scripts build two testbenches each and
+# run every case in one step, so they get a multiple of the step time. So does
+# the analyzer's unit script, which runs its random streams at both sizes. The diagnosis decoder's script
 # builds both sizes and runs every single and double failure at N = 511 in one
 # step, which takes close to the step time on a quiet host.
-UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4, "diag_decoder": 3}
+UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4, "diag_decoder": 3, "mbist": 4, "mb_bira": 2}
 
 # These pick their reset point from the seed, so they run on four seeds from --seed.
 SEEDED = ("codec_reset", "apb_reset", "handshake_reset", "mode_apb_reset")
@@ -593,10 +594,11 @@ def main():
     directed = [(test, m, seed) for test in DIRECTED for m in builds
                 for seed in directed_seeds(test, args)
                 if selected(directed_name(test, m, seed), args.filter)]
-    # The logic BIST controller's testbenches follow the unit protocol.
+    # The logic BIST controller's and the memory BIST's testbenches follow the unit protocol.
     units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
     units += [os.path.join(ROOT, "dv", "lbist", "run.sh"),
-              os.path.join(ROOT, "dv", "lbist", "system", "run.sh")]
+              os.path.join(ROOT, "dv", "lbist", "system", "run.sh"),
+              os.path.join(ROOT, "dv", "mbist", "run.sh")]
     units = [script for script in units if selected(unit_name(script), args.filter)]
     model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
         os.path.join(ROOT, "dv", "model", "*_test.py"))

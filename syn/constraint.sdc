@@ -1,7 +1,7 @@
 current_design $::env(DESIGN_NAME)
 
 # CLOCK
-# One clock runs the codec, the tester channels, scan shift and the APB slave.
+# One clock runs the codec, the tester channels, scan shift, the line buffers and the APB slaves.
 set clk_period 2780
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -22,7 +22,7 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # port delays are taken from the clock pin of one of its own flops. Against the ideal clock at the
 # port, the insertion delay of a unit's own tree shows as a hold violation that the block never has.
 # The block tops keep the ideal clock at their ports.
-if {[lsearch -exact {gd_codec gd_lbist gd_chain_mux} $::env(DESIGN_NAME)] < 0} {
+if {[lsearch -exact {gd_codec gd_lbist gd_chain_mux gd_mbist} $::env(DESIGN_NAME)] < 0} {
   set reference_pin [lindex [all_registers -clock_pins] 0]
   set_input_delay -clock clk -max $input_max -reference_pin $reference_pin $data_inputs
   set_input_delay -clock clk -min $input_min -reference_pin $reference_pin $data_inputs
