@@ -1,0 +1,400 @@
+import glob
+import itertools
+import json
+import os
+import random
+
+import pytest
+
+from model import mbist
+from model.mbist import ModelError, RepairSet
+
+CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases", "mbist")
+
+
+def run_case(steps, build="reduced", faults=None, **extra):
+    data = {"name": "unit", "build": build, "steps": steps, "faults": faults or {}}
+    data.update(extra)
+    return mbist.Case(data).play()
+
+
+# PROGRAM AND SCHEDULE
+def test_march_c_minus_entries():
+    texts = ["up w0", "up r0 w1", "up r1 w0", "down r0 w1", "down r1 w0", "up r0"]
+    assert mbist.parse_table(texts)[:7] == mbist.MARCH_C_MINUS[:7]
+    assert mbist.MARCH_C_MINUS[:6] == [0x00049, 0x00311, 0x00191, 0x00315, 0x00195, 0x00009]
+
+
+@pytest.mark.parametrize("addr_w", [5, 11])
+def test_march_c_minus_length(addr_w):
+    n = 1 << addr_w
+    entries = mbist.program_entries(mbist.MARCH_C_MINUS)
+    assert mbist.pass_length(entries, [0], n) == 6 + 10 * n
+    assert mbist.pass_length(entries, [0, 1, 2, 3], n) == 4 * (6 + 10 * n)
+    ops = list(mbist.pass_ops(entries, [0], n, addr_w, False, 100))
+    assert len(ops) == 10 * n
+    assert ops[0].cycle == 101 and ops[-1].cycle == 100 + 6 + 10 * n - 1
+    cycles = [op.cycle for op in ops]
+    assert len(set(cycles)) == len(cycles)
+
+
+def test_run_end_cycles():
+    case = run_case([{"do": "run", "mode": "test", "select": [0]}])
+    run = case.block.runs[0]
+    assert run.end == run.start + 2 + 6 + 10 * 32 + 5
+    case = run_case([{"do": "run", "mode": "repair", "select": [0, 1], "backgrounds": [0, 2]}])
+    run = case.block.runs[0]
+    length = 2 * (6 + 10 * 32)
+    assert run.raw_end == run.start + 2 + length - 1 + 6
+    assert run.verify_first == run.raw_end + 2
+    assert run.end == run.verify_first + length - 1 + 6
+
+
+def test_full_build_target():
+    block = mbist.Block(4, 11, [[0] * 2048] * 4, {})
+    config = mbist.RunConfig(mbist.MODE_TEST, 1, [0], False, False, True, list(mbist.MARCH_C_MINUS))
+    block.begin(1000, config)
+    assert block.runs[0].end == 1000 + 20493
+
+
+def test_pause_and_six_op_schedule():
+    table = ["up w0 r0 w1 r1 w0 r0", "pause 3", "down r0"]
+    entries = mbist.program_entries(mbist.parse_table(table))
+    assert mbist.pass_length(entries, [1], 32) == 1 + 6 * 32 + 1 + 8 + 1 + 32
+    ops = list(mbist.pass_ops(entries, [1], 32, 5, False, 0))
+    assert ops[6 * 32].cycle == 1 + 6 * 32 + 1 + 8 + 1
+
+
+def test_program_errors():
+    assert mbist.program_ok(mbist.MARCH_C_MINUS)
+    assert not mbist.program_ok([0] * 16)
+    assert not mbist.program_ok([mbist.encode_pause(3)] + [0] * 15)
+    assert not mbist.program_ok([mbist.KIND_MARCH | 7 << 3] + [0] * 15)
+    assert not mbist.program_ok([mbist.KIND_MARCH] + [0] * 15)
+    assert not mbist.program_ok([0x49, 3] + [0] * 14)
+    assert not mbist.program_ok([0x49, mbist.encode_pause(25)] + [0] * 14)
+    assert mbist.program_ok([0x49, mbist.encode_pause(24)] + [0] * 14)
+    assert mbist.program_ok([0x49, 0, 3] + [0] * 13)
+    assert mbist.program_ok([0x49] * 16)
+
+
+# BACKGROUNDS AND ORDERS
+@pytest.mark.parametrize("width", [36, 38])
+def test_backgrounds(width):
+    full = (1 << width) - 1
+    odd_bits = int("10" * (width // 2), 2)
+    for row in range(8):
+        assert mbist.background_word(0, row, width) == 0
+        assert mbist.background_word(1, row, width) == (odd_bits ^ full if row & 1 else odd_bits)
+        assert mbist.background_word(2, row, width) == (full if row & 1 else 0)
+        assert mbist.background_word(3, row, width) == odd_bits
+        for background in range(4):
+            word = mbist.background_word(background, row, width)
+            assert mbist.background_word(background, row, width, True) == word ^ full
+
+
+@pytest.mark.parametrize("addr_w", [5, 11])
+def test_address_orders(addr_w):
+    n = 1 << addr_w
+    for fast_row in (False, True):
+        up = mbist.element_addresses(n, addr_w, False, fast_row)
+        down = mbist.element_addresses(n, addr_w, True, fast_row)
+        assert sorted(up) == list(range(n))
+        assert down == up[::-1]
+    assert mbist.element_addresses(n, addr_w, False, False) == list(range(n))
+    rows = n >> 2
+    fast = mbist.element_addresses(n, addr_w, False, True)
+    assert [a >> 2 for a in fast[:rows]] == list(range(rows))
+    assert all(a & 3 == 0 for a in fast[:rows])
+    assert fast[rows] == 1
+
+
+# COLUMN SHIFTER
+def test_shifter_every_skip_set():
+    rng = random.Random(3)
+    skips = [()] + [(a,) for a in range(38)] + list(itertools.combinations(range(38), 2))
+    for skip in skips:
+        columns = mbist.column_map(list(skip))
+        if len(skip) == 2:
+            a, b = skip
+            spec = [i if i < a else i + 1 if i < b - 1 else i + 2 for i in range(36)]
+            assert columns == spec
+        assert not set(columns) & set(skip)
+        for _ in range(4):
+            data = rng.getrandbits(36)
+            word = mbist.shift_word(data, list(skip))
+            assert mbist.unshift_word(word, list(skip)) == data
+            assert word >> 38 == 0
+            for column in set(range(38)) - set(columns):
+                assert word >> column & 1 == 0
+
+
+# REDUNDANCY ANALYSIS
+def bits_of(*columns):
+    return sum(1 << c for c in columns)
+
+
+def random_stream(rng):
+    rows = rng.sample(range(512), rng.randint(1, 6))
+    hot_cols = rng.sample(range(38), rng.randint(1, 5))
+    words = []
+    for _ in range(rng.randint(1, 14)):
+        shape = rng.random()
+        row = rng.choice(rows)
+        if shape < 0.45:
+            bits = bits_of(rng.choice(hot_cols))
+        elif shape < 0.75:
+            bits = bits_of(*rng.sample(hot_cols + [rng.randrange(38)], 2)) or 1
+        elif shape < 0.9:
+            bits = bits_of(*rng.sample(range(38), 3))
+        else:
+            bits = bits_of(*rng.sample(range(38), rng.randint(4, 38)))
+        words.append((row, bits))
+    if rng.random() < 0.2:
+        column = rng.choice(hot_cols)
+        words += [(row, bits_of(column)) for row in rng.sample(range(512), rng.randint(3, 40))]
+        rng.shuffle(words)
+    if rng.random() < 0.15:
+        row = rng.randrange(512)
+        words += [(row, (1 << 38) - 1)] * 4
+    return words
+
+
+def random_live(rng):
+    live = RepairSet()
+    for slot in range(2):
+        if rng.random() < 0.35:
+            live.rows[slot] = [True, rng.randrange(512)]
+        if rng.random() < 0.35:
+            live.cols[slot] = [True, rng.randrange(38)]
+    if live.cols[0][0] and live.cols[1][0] and live.cols[0][1] == live.cols[1][1]:
+        live.cols[1] = [False, 0]
+    return live
+
+
+def check_stream(words, live, fresh):
+    start = None if fresh else live
+    outcome, solution, states = mbist.analyze(words, live, fresh)
+    exists = mbist.repair_exists(words, start)
+    if not words:
+        assert outcome == mbist.OUT_NO_FAIL
+        return outcome
+    assert (outcome == mbist.OUT_REPAIRED) == exists
+    if outcome == mbist.OUT_REPAIRED:
+        assert solution.covers(words)
+        base = 0 if fresh else live.size()
+        assert solution.size() == base + mbist.fewest_spares(words, start)
+        if not fresh:
+            assert set(live.valid_rows()) <= set(solution.valid_rows())
+            assert set(live.valid_cols()) <= set(solution.valid_cols())
+        good = [s for s in states if not s.failed]
+        assert solution.size() == min(s.repair.size() for s in good)
+    else:
+        assert solution is None and all(state.failed for state in states)
+    return outcome
+
+
+def test_analyzer_against_brute_force():
+    rng = random.Random(11)
+    outcomes = {mbist.OUT_REPAIRED: 0, mbist.OUT_UNREPAIRABLE: 0}
+    for _ in range(4000):
+        words = random_stream(rng)
+        live = random_live(rng)
+        fresh = rng.random() < 0.5
+        outcomes[check_stream(words, live, fresh)] += 1
+    assert min(outcomes.values()) > 500
+
+
+def test_brute_force_literal():
+    rng = random.Random(5)
+    for _ in range(300):
+        words = random_stream(rng)[:5]
+        live = random_live(rng) if rng.random() < 0.5 else None
+        assert mbist.repair_exists(words, live) == mbist.repair_exists_literal(words, live)
+
+
+def order_stream(order):
+    """A stream that only the analyzer of this order repairs."""
+    words, extra = [], []
+    for index, letter in enumerate(order):
+        row = 10 * (index + 1)
+        if letter == "R":
+            words.append((row, bits_of(3 * index, 3 * index + 1, 3 * index + 2)))
+        else:
+            column = 20 + index
+            words.append((row, bits_of(column)))
+            extra += [(row + 1 + k, bits_of(column)) for k in range(3)]
+    return words + extra
+
+
+@pytest.mark.parametrize("number", range(6))
+def test_stream_only_one_order_repairs(number):
+    words = order_stream(mbist.ORDERS[number])
+    outcome, solution, states = mbist.analyze(words)
+    assert [not state.failed for state in states] == [n == number for n in range(6)]
+    assert outcome == mbist.OUT_REPAIRED and solution.covers(words)
+    assert mbist.repair_exists(words)
+
+
+def test_uncovered_columns():
+    two = [(5, bits_of(3, 9))]
+    outcome, solution, _ = mbist.analyze(two)
+    assert outcome == mbist.OUT_REPAIRED and solution.size() == 1 and solution.valid_rows() == [5]
+    three_rows = [(1, bits_of(3, 9)), (2, bits_of(3, 9)), (3, bits_of(3, 9))]
+    outcome, solution, states = mbist.analyze(three_rows)
+    assert sorted(solution.valid_cols()) == [3, 9] and not solution.valid_rows()
+    assert [s.failed for s in states] == [False, True, False, True, True, False]
+    three = [(1, bits_of(0, 1, 2)), (2, bits_of(0, 1, 2)), (3, bits_of(0, 1, 2))]
+    assert mbist.analyze(three)[0] == mbist.OUT_UNREPAIRABLE and not mbist.repair_exists(three)
+    spare_columns = [(r, bits_of(36, 37)) for r in range(6)]
+    outcome, solution, _ = mbist.analyze(spare_columns)
+    assert outcome == mbist.OUT_REPAIRED and sorted(solution.valid_cols()) == [36, 37]
+
+
+def test_one_spare_short():
+    words = [(r, bits_of(4 + r % 2)) for r in range(6)] + [(40, bits_of(1, 2, 3)), (41, bits_of(7, 8, 9))]
+    outcome, solution, _ = mbist.analyze(words)
+    assert outcome == mbist.OUT_REPAIRED and solution.size() == 4 and mbist.repair_exists(words)
+    short = words + [(42, bits_of(10, 11, 12))]
+    assert mbist.analyze(short)[0] == mbist.OUT_UNREPAIRABLE and not mbist.repair_exists(short)
+    live = RepairSet.of(rows=[40])
+    assert mbist.analyze(words, live)[0] == mbist.OUT_REPAIRED
+    live = RepairSet.of(rows=[50])
+    assert mbist.analyze(words, live)[0] == mbist.OUT_UNREPAIRABLE and not mbist.repair_exists(words, live)
+
+
+def test_live_set_start():
+    live = RepairSet.of(rows=[7], cols=[2])
+    states = [mbist.analyzer_start(n, live, False) for n in range(6)]
+    assert sorted("".join(s.left) for s in states) == ["CR", "CR", "CR", "RC", "RC", "RC"]
+    assert all(s.repair == live for s in states)
+    fresh = [mbist.analyzer_start(n, live, True) for n in range(6)]
+    assert all(s.repair.size() == 0 and len(s.left) == 4 for s in fresh)
+    outcome, solution, _ = mbist.analyze([], live, False)
+    assert outcome == mbist.OUT_NO_FAIL and solution == live
+
+
+# FAULTS
+def storage(*faults, n=32):
+    return mbist.Storage([0] * n, [mbist.Fault.from_json(f) for f in faults])
+
+
+def test_stuck_at_and_transition():
+    cells = storage({"kind": "stuck_at", "a": 3, "b": 7, "v": 1},
+                    {"kind": "transition", "a": 4, "b": 0, "edge": "rising"},
+                    {"kind": "transition", "a": 5, "b": 1, "edge": "falling"})
+    assert cells.read(1, 3) == 1 << 7
+    cells.write(2, 3, 0)
+    assert cells.read(3, 3) == 1 << 7
+    cells.write(4, 4, 0b11)
+    assert cells.read(5, 4) == 0b10
+    cells.write(6, 5, 0b10)
+    cells.write(7, 5, 0)
+    assert cells.read(8, 5) == 0b10
+
+
+def test_couplings():
+    cells = storage({"kind": "coupling_idempotent", "a1": 1, "b1": 0, "edge": "rising", "a2": 9, "b2": 4, "v": 1},
+                    {"kind": "coupling_state", "a1": 2, "b1": 3, "s": 1, "a2": 10, "b2": 5, "v": 1})
+    cells.write(1, 1, 0)
+    assert cells.read(2, 9) == 0
+    cells.write(3, 1, 1)
+    assert cells.read(4, 9) == 1 << 4
+    cells.write(5, 9, 0)
+    cells.write(6, 1, 1)
+    assert cells.read(7, 9) == 0
+    assert cells.read(8, 10) == 0
+    cells.write(9, 2, 1 << 3)
+    assert cells.read(10, 10) == 1 << 5
+    assert cells.words[10] == 0
+    same = storage({"kind": "coupling_idempotent", "a1": 1, "b1": 0, "edge": "rising", "a2": 1, "b2": 6, "v": 0})
+    same.write(1, 1, 1 | 1 << 6)
+    assert same.read(2, 1) == 1
+
+
+def test_decoder_column_row_retention():
+    cells = storage({"kind": "address_decoder", "a": 6, "a2": 12},
+                    {"kind": "stuck_column", "b": 37, "v": 1},
+                    {"kind": "dead_row", "r": 5},
+                    {"kind": "retention", "a": 3, "b": 2, "v": 1, "t": 100})
+    cells.write(1, 6, 0xF0)
+    assert cells.words[6] == 0 and cells.read(2, 12) == 0xF0 | 1 << 37 and cells.read(2, 6) == 0xF0 | 1 << 37
+    cells.write(3, 21, 0xFF)
+    assert cells.read(4, 21) == 0
+    cells.write(10, 3, 0)
+    assert cells.read(110, 3) == 1 << 37
+    assert cells.read(111, 3) == 1 << 37 | 1 << 2
+    cells.write(120, 3, 0)
+    assert cells.read(121, 3) == 1 << 37
+
+
+def test_repaired_access_uses_spare_rows():
+    memory = mbist.Memory([0] * 32, [mbist.Fault.from_json({"kind": "dead_row", "r": 2})])
+    repair = RepairSet.of(rows=[2, 2], cols=[4])
+    memory.repaired(5, True, 9, repair, 0xABC)
+    assert memory.repaired(6, False, 9, repair, 0) == 0xABC
+    assert memory.spare_written[0][1] and not memory.spare_written[1][1]
+    with pytest.raises(ModelError):
+        memory.repaired(7, False, 10, repair)
+    memory.repaired(8, True, 1, repair, 1 << 4 | 1 << 35)
+    assert memory.storage.words[1] == 1 << 5 | 1 << 36
+
+
+# BLOCK BEHAVIOUR
+def test_retention_found_only_with_pause():
+    faults = {"0": [{"kind": "retention", "a": 13, "b": 20, "v": 1, "t": 600}]}
+    steps = [{"do": "run", "mode": "test", "select": [0], "table": ["up w0", "pause 10", "up r0"]}]
+    found = run_case(steps, faults=faults).block.runs[0].results[0]
+    assert found.fails_raw == 1 and found.first[4] == 13 and found.first[5] == 1 << 20
+    steps[0]["table"][1] = "pause 0"
+    assert run_case(steps, faults=faults).block.runs[0].results[0].fails_raw == 0
+
+
+def test_abort_end_and_live_set_kept():
+    faults = {"0": [{"kind": "stuck_column", "b": 4, "v": 0}]}
+    steps = [{"do": "run", "mode": "repair", "select": [0], "abort": 500}]
+    case = run_case(steps, faults=faults)
+    run = case.block.runs[0]
+    assert run.aborted and run.end == run.start + 507 and not run.passed
+    assert case.block.live[0].size() == 0
+    assert run.results[0].outcome == mbist.OUT_REPAIRED
+    status = [line for line in case.script if line[1] == 2 and line[3] == mbist.REG_STATUS][-1][4]
+    assert status & 0x1D == 0x14
+
+
+def test_program_error_sets_err_only():
+    case = run_case([{"do": "run", "mode": "test", "select": [0], "backgrounds": []}])
+    assert not case.block.runs and case.block.err == 1
+
+
+def test_functional_traffic_and_drop():
+    steps = [{"do": "run", "mode": "test", "select": [0],
+              "traffic": [{"memory": 1, "count": 20, "at": 10}, {"memory": 0, "count": 2, "at": 40}]}]
+    case = run_case(steps)
+    run = case.block.runs[0]
+    assert run.dropped and not run.passed and case.block.err == 1 << 8
+    reads = [line for line in case.script if line[1] == 4 and line[2] == 0]
+    assert all(line[4] == 0 for line in reads)
+
+
+def test_saturating_count():
+    table = ["up w0"] + ["up r0 r0 r0 r0 r0 r0"] * 6
+    faults = {"0": [{"kind": "stuck_column", "b": 11, "v": 1}]}
+    case = run_case([{"do": "run", "mode": "test", "select": [0], "table": table}], build="full", faults=faults)
+    assert case.block.runs[0].results[0].fails_raw == 0xFFFF
+
+
+def test_case_files_reduced():
+    paths = sorted(glob.glob(os.path.join(CASES, "*.json")))
+    if not paths:
+        pytest.skip("no case files")
+    checked = 0
+    for path in paths:
+        with open(path) as handle:
+            data = json.load(handle)
+        if data.get("build", "reduced") != "reduced":
+            continue
+        case = mbist.Case(data).play()
+        assert case.verify() == [], data["name"]
+        checked += 1
+    assert checked > 0
