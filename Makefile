@@ -164,8 +164,9 @@ crosscheck:
 	  --records build/crosscheck/diag_decoder_m9.records --workers $(CROSSCHECK_WORKERS) || status=1; \
 	exit $$status
 
-# GATE-LEVEL CHECK OF THE M = 4 NETLIST
-# Not in CI. The netlist is synthesized into build/gls/flow again only when an RTL or flow
-# file is newer. The bound checkers and cover points read RTL internals and are left out.
+# GATE-LEVEL CHECK OF THE M = 4 NETLISTS
+# Not in CI. The codec and the logic BIST controller are synthesized at M = 4 into build/gls/flow
+# and build/gls/lbist_flow, each again only when a file of its list or the flow config is newer.
+# The bound checkers and cover points read RTL internals and are left out.
 gls:
 	FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) bash dv/gls/run.sh

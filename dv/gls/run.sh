@@ -6,11 +6,12 @@ cd "$ROOT"
 
 FLOW_HOME=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}
 PYTHON=${PYTHON:-python3}
-JOBS=${JOBS:-$(nproc)}
+JOBS=${JOBS:-2}
 BUILD=build/gls
 CASE=m4_chains_7_8
+LB_CASE=m4_masks_cadence_3
 NETLIST=$BUILD/gd_codec_netlist.v
-FLOW_NETLIST=$BUILD/flow/results/asap7/gd_codec_m4/base/1_2_yosys.v
+LB_NETLIST=$BUILD/gd_lbist_netlist.v
 CELL_DIR=$FLOW_HOME/platforms/asap7/verilog/stdcell
 LOGIC_CELLS=(
   "$CELL_DIR/asap7sc7p5t_AO_RVT_TT_201020.v"
@@ -21,90 +22,166 @@ LOGIC_CELLS=(
 FLOP_CELLS=$CELL_DIR/asap7sc7p5t_SEQ_RVT_TT_220101.v
 CELLS=("${LOGIC_CELLS[@]}" "$FLOP_CELLS")
 DESIGN_FILES=(dv/gls/gd_codec_gls.v "$NETLIST" dv/models/fakeram7_256x256.v)
+LB_DESIGN_FILES=(dv/gls/gd_lbist_gls.v "$LB_NETLIST" dv/models/fakeram7_256x256.v)
 
 mkdir -p "$BUILD"
 for file in "${CELLS[@]}"; do
   [ -f "$file" ] || { echo "gls: FAIL, cell model $file missing"; exit 1; }
 done
 
-# SYNTHESIS AT M = 4
-# The flow of this release writes no 1_synth.v. Its 1_synth.odb is read from 1_2_yosys.v
-# unchanged, so that file is the netlist. The top is renamed for the wrapper that carries M.
+status=0
+
+# Prints the verdict line of one check and keeps a failure.
+verdict() {
+  local check=$1 ok=$2 detail=$3 started=$4
+  local took="$((SECONDS - started)) s"
+  if [ "$ok" = 1 ]; then
+    echo "gls $check: PASS${detail:+, $detail} ($took)"
+  else
+    echo "gls $check: FAIL, $detail ($took)"
+    status=1
+  fi
+}
+
 stale() {
   [ ! -f "$1" ] || [ -n "$(find "${@:2}" -newer "$1" -print -quit)" ]
 }
 
-if stale "$NETLIST" rtl syn/config.mk syn/constraint.sdc; then
-  echo "gls: synthesizing M = 4, log in $BUILD/synth.log"
-  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" WORK_HOME="$ROOT/$BUILD/flow" GD_M=4)
-  if ! { TMPDIR=/tmp "${flow[@]}" clean_synth && TMPDIR=/tmp "${flow[@]}" synth; } \
-    > "$BUILD/synth.log" 2>&1; then
-    tail -n 20 "$BUILD/synth.log"
-    echo "gls: FAIL, synthesis did not finish"
-    exit 1
+# SYNTHESIS AT M = 4
+# Only a file of the top's list, an include or the flow configuration makes the netlist stale.
+# The flow of this release writes no 1_synth.v. Its 1_synth.odb is read from 1_2_yosys.v
+# unchanged, so that file is the netlist. The top is renamed for the wrapper that carries M.
+synthesize() {
+  local top=$1 work=$2 netlist=$3
+  local log=$work.log
+  local flow_netlist=$work/results/asap7/${top}_m4/base/1_2_yosys.v
+  local flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" WORK_HOME="$ROOT/$work"
+    GD_TOP="$top" GD_M=4 NUM_CORES="$JOBS")
+  local sources
+  mapfile -t sources < <(grep -E '^[^+#-].*\.v$' "rtl/$top.f")
+  stale "$netlist" "rtl/$top.f" "${sources[@]}" rtl/include syn/config.mk syn/constraint.sdc || return 0
+  local started=$SECONDS
+  echo "gls: synthesizing $top at M = 4, log in $log"
+  if ! { TMPDIR=/tmp "${flow[@]}" clean_synth && TMPDIR=/tmp "${flow[@]}" synth; } > "$log" 2>&1; then
+    tail -n 20 "$log"
+    echo "gls: synthesis of $top did not finish"
+    return 1
   fi
-  sed 's/^module gd_codec(/module gd_codec_netlist(/' "$FLOW_NETLIST" > "$NETLIST.tmp"
-  if ! grep -q '^module gd_codec_netlist(' "$NETLIST.tmp"; then
-    echo "gls: FAIL, no gd_codec module in $FLOW_NETLIST"
-    exit 1
+  sed "s/^module $top(/module ${top}_netlist(/" "$flow_netlist" > "$netlist.tmp"
+  if ! grep -q "^module ${top}_netlist(" "$netlist.tmp"; then
+    echo "gls: no $top module in $flow_netlist"
+    return 1
   fi
-  mv "$NETLIST.tmp" "$NETLIST"
-fi
+  mv "$netlist.tmp" "$netlist"
+  echo "gls: $top synthesized in $((SECONDS - started)) s"
+}
 
-status=0
-
-# VECTOR TEST ON VERILATOR
+# VERILATOR BUILD
 # The PDK flops are replaced by edge-triggered models, because Verilator races their UDPs.
-# The flattened netlist compiles in minutes only without C++ optimization. The cover module
-# binds into RTL internals, so it is dropped from the testbench list.
-vector_log=$BUILD/$CASE.log
-grep -v 'gd_tb_cover\.sv' dv/tb/tb.f > "$BUILD/tb.f"
-if stale "$BUILD/vtb/tb" "$NETLIST" dv/gls dv/tb dv/models; then
+# The flattened netlist compiles in minutes only without C++ optimization. A build that
+# fails leaves no binary, so a stale one is never run.
+verilate() {
+  local top=$1 folder=$2 netlist=$3 bench=$4
+  shift 4
+  stale "$folder/tb" "$netlist" "$bench" dv/gls dv/tb/gd_tb_apb.sv dv/models rtl/include || return 0
+  rm -f "$folder/tb"
   verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN --timescale 1ns/1ps \
-    -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -GM=4 --top-module tb_top \
-    -Mdir "$BUILD/vtb" -o tb "${DESIGN_FILES[@]}" "${LOGIC_CELLS[@]}" dv/gls/gd_gls_seq_cells.v \
-    -f "$BUILD/tb.f" > "$BUILD/vtb_build.log" 2>&1
-fi
-if [ ! -x "$BUILD/vtb/tb" ] || [ -n "$(find "$NETLIST" dv/gls dv/tb dv/models -newer "$BUILD/vtb/tb" -print -quit)" ]; then
-  echo "gls vector test $CASE: FAIL, Verilator build failed, see $BUILD/vtb_build.log"
-  grep -m 3 '^%Error' "$BUILD/vtb_build.log"
-  status=1
-elif ! "$PYTHON" dv/model/gd_gen.py "dv/tests/cases/$CASE.json" -o "$BUILD/$CASE" \
-  > "$BUILD/$CASE.gen.log" 2>&1; then
-  echo "gls vector test $CASE: FAIL, vector generation failed, see $BUILD/$CASE.gen.log"
-  status=1
-else
-  timeout 1800 "$BUILD/vtb/tb" "+vectors=$BUILD/$CASE" "+name=$CASE" \
-    +verilator+rand+reset+2 +verilator+seed+1 > "$vector_log" 2>&1
-  code=$?
-  if [ $code -eq 0 ] && grep -qx "PASS $CASE" "$vector_log" &&
-    ! grep -qE '^(FAIL|%Error|ERROR)' "$vector_log"; then
-    echo "gls vector test $CASE: PASS"
+    -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -GM=4 --top-module "$top" \
+    -Mdir "$folder" -o tb "$@" "${LOGIC_CELLS[@]}" dv/gls/gd_gls_seq_cells.v \
+    > "$folder.log" 2>&1
+  [ -x "$folder/tb" ]
+}
+
+# Verilator run, which passes only with its PASS line and no error line
+simulate() {
+  local check=$1 name=$2 started=$3
+  shift 3
+  local log=$BUILD/$name.log
+  timeout 1800 "$@" +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+  local code=$?
+  if [ $code -eq 0 ] && grep -qx "PASS $name" "$log" && ! grep -qE '^(FAIL|%Error|ERROR)' "$log"; then
+    verdict "$check" 1 "" "$started"
   else
-    echo "gls vector test $CASE: FAIL (exit $code), see $vector_log"
-    grep -m 8 -E '^(FAIL|%Error|ERROR)' "$vector_log"
-    status=1
+    verdict "$check" 0 "exit $code, see $log" "$started"
+    grep -m 8 -E '^(FAIL|%Error|ERROR)' "$log"
   fi
-fi
+}
 
 # START FROM X ON ICARUS
-xstart_log=$BUILD/xstart.log
 # The PDK flops stay here, because their UDPs turn an X on D into an X on Q.
-if ! iverilog -o "$BUILD/xstart.vvp" -s gd_gls_xstart_tb dv/gls/gd_gls_xstart_tb.v \
-  "${DESIGN_FILES[@]}" "${CELLS[@]}" > "$BUILD/xstart_build.log" 2>&1; then
-  echo "gls start from X: FAIL, Icarus build failed, see $BUILD/xstart_build.log"
-  status=1
-else
-  timeout 1800 vvp -n "$BUILD/xstart.vvp" > "$xstart_log" 2>&1
-  code=$?
-  summary=$(grep -E '^(PASS|FAIL) gls_xstart: [0-9]+ (outputs|misses)' "$xstart_log" | tail -n 1)
-  if [ $code -eq 0 ] && [[ $summary == PASS* ]] && ! grep -q '^FAIL' "$xstart_log"; then
-    echo "gls start from X: PASS, ${summary#PASS gls_xstart: }"
-  else
-    echo "gls start from X: FAIL (exit $code), see $xstart_log"
-    grep -m 12 '^FAIL' "$xstart_log"
-    status=1
+xstart() {
+  local check=$1 top=$2 tag=$3
+  shift 3
+  local started=$SECONDS
+  local log=$BUILD/$tag.log
+  if ! iverilog -o "$BUILD/$tag.vvp" -s "$top" "$@" "${CELLS[@]}" > "$BUILD/${tag}_build.log" 2>&1; then
+    verdict "$check" 0 "Icarus build failed, see $BUILD/${tag}_build.log" "$started"
+    return
   fi
+  timeout 1800 vvp -n "$BUILD/$tag.vvp" > "$log" 2>&1
+  local code=$?
+  local summary
+  summary=$(grep -E "^(PASS|FAIL) $tag: [0-9]+ (outputs|misses)" "$log" | tail -n 1)
+  if [ $code -eq 0 ] && [[ $summary == PASS* ]] && ! grep -q '^FAIL' "$log"; then
+    verdict "$check" 1 "${summary#PASS "$tag": }" "$started"
+  else
+    verdict "$check" 0 "exit $code, see $log" "$started"
+    grep -m 12 '^FAIL' "$log"
+  fi
+}
+
+# CODEC
+codec_ok=1
+synthesize gd_codec "$BUILD/flow" "$NETLIST" || codec_ok=0
+
+# Vector test on Verilator. The cover module binds into RTL internals, so it is dropped.
+check="gd_codec vector test $CASE"
+started=$SECONDS
+grep -v 'gd_tb_cover\.sv' dv/tb/tb.f > "$BUILD/tb.f"
+if [ $codec_ok = 0 ]; then
+  verdict "$check" 0 "no gd_codec netlist" "$started"
+elif ! verilate tb_top "$BUILD/vtb" "$NETLIST" dv/tb "${DESIGN_FILES[@]}" -f "$BUILD/tb.f"; then
+  verdict "$check" 0 "Verilator build failed, see $BUILD/vtb.log" "$started"
+  grep -m 3 '^%Error' "$BUILD/vtb.log"
+elif ! "$PYTHON" dv/model/gd_gen.py "dv/tests/cases/$CASE.json" -o "$BUILD/$CASE" \
+  > "$BUILD/$CASE.gen.log" 2>&1; then
+  verdict "$check" 0 "vector generation failed, see $BUILD/$CASE.gen.log" "$started"
+else
+  simulate "$check" "$CASE" "$started" "$BUILD/vtb/tb" "+vectors=$BUILD/$CASE" "+name=$CASE"
+fi
+
+if [ $codec_ok = 0 ]; then
+  verdict "gd_codec start from X" 0 "no gd_codec netlist" "$SECONDS"
+else
+  xstart "gd_codec start from X" gd_gls_xstart_tb gls_xstart dv/gls/gd_gls_xstart_tb.v "${DESIGN_FILES[@]}"
+fi
+
+# LOGIC BIST CONTROLLER
+# The controller testbench runs the model's case with the netlist in place of the RTL.
+# The bound checkers read RTL internals, so dv/sva is not compiled.
+lb_ok=1
+synthesize gd_lbist "$BUILD/lbist_flow" "$LB_NETLIST" || lb_ok=0
+
+check="gd_lbist case $LB_CASE"
+started=$SECONDS
+if [ $lb_ok = 0 ]; then
+  verdict "$check" 0 "no gd_lbist netlist" "$started"
+elif ! verilate tb_lbist "$BUILD/lb_vtb" "$LB_NETLIST" dv/lbist "${LB_DESIGN_FILES[@]}" -f dv/lbist/tb.f; then
+  verdict "$check" 0 "Verilator build failed, see $BUILD/lb_vtb.log" "$started"
+  grep -m 3 '^%Error' "$BUILD/lb_vtb.log"
+elif ! "$PYTHON" dv/model/lb_gen.py "dv/tests/cases/lbist/$LB_CASE.json" -o "$BUILD/lbist_cases" \
+  > "$BUILD/$LB_CASE.gen.log" 2>&1; then
+  verdict "$check" 0 "model run failed, see $BUILD/$LB_CASE.gen.log" "$started"
+else
+  simulate "$check" "$LB_CASE" "$started" "$BUILD/lb_vtb/tb" +test=case "+name=$LB_CASE" \
+    "+case=$BUILD/lbist_cases/$LB_CASE"
+fi
+
+if [ $lb_ok = 0 ]; then
+  verdict "gd_lbist start from X" 0 "no gd_lbist netlist" "$SECONDS"
+else
+  xstart "gd_lbist start from X" gd_gls_lb_xstart_tb gls_lb_xstart dv/gls/gd_gls_lb_xstart_tb.v \
+    "${LB_DESIGN_FILES[@]}"
 fi
 
 exit $status
