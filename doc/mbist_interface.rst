@@ -342,7 +342,9 @@ A run ends in cycle E.
 - The done interrupt condition is set from cycle E + 1.
 
 A run passes when it completed, every selected memory's verdict is good, and
-no functional access of a selected memory was dropped during it.
+no functional access of a selected memory was dropped in cycles S + 2 to
+E − 1. A drop in cycle E sets its ``ERR`` bit but does not fail the run,
+because the result is recorded at the end of that cycle.
 
 Abort
 ~~~~~
@@ -469,8 +471,9 @@ transfer takes two cycles.
      - ``STATUS``
      - RO
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
-       flag, [6] the current or last run was the power-on run, [7] a verify
-       pass is running (from its first cycle P to the run's end E)
+       flag, [6] the current or last run was the power-on run, [7] the run is
+       in its verify pass (from cycle S + 2 of a verify run, and from cycle
+       E + 1 of the raw pass of a repair run, to the run's end E)
    * - 0x014
      - ``ERR``
      - W1C

@@ -825,14 +825,20 @@ class Block:
         return 0, 1
 
     def status(self, cycle):
-        # Bit 7 is taken as 1 from the first cycle of a verify pass to the end of the run, and 0
-        # while no run is active, which the spec does not state.
+        # Bit 7 is 1 from S + 2 in a verify run and from E + 1 of the raw pass in a repair run,
+        # to the run's end. An abort taken by the raw pass's end keeps it 0, and a functional
+        # reset clears it in its first cycle.
         active = self.active(cycle)
+        run = self.run
         verify = False
-        if active and self.run.config.mode == MODE_VERIFY:
-            verify = cycle >= self.run.start + 2
-        elif active and self.run.config.mode == MODE_REPAIR:
-            verify = cycle >= self.run.verify_first
+        if active and run.config.mode == MODE_VERIFY:
+            verify = cycle >= run.start + 2
+        elif active and run.config.mode == MODE_REPAIR:
+            verify = cycle > run.raw_end
+            if run.aborted and run.reset_cut is None:
+                verify = verify and run.raw_end < run.stop - 1
+        if active and run.reset_cut is not None and cycle >= run.reset_cut:
+            verify = False
         return (int(active) | int(self.started) << 1 | int(self.done) << 2 | int(self.passed) << 3
                 | int(self.aborted) << 4 | int(self.power_on_flag) << 5 | int(self.auto_run) << 6 | int(verify) << 7)
 
@@ -852,9 +858,10 @@ class Block:
         if self.in_fn_reset(cycle):
             return None if write else 0
         if self.owned(cycle, memory):
-            # The spec gives no cycle for the drop bit. It is taken as readable in t + 2, and the
-            # cases read ERR well after any drop.
-            self.run.dropped = True
+            # The drop bit is readable in t + 2. A drop in the end cycle E sets it but does not
+            # fail the run, because the run's result is recorded at the end of E.
+            if cycle < self.run.end:
+                self.run.dropped = True
             self.schedule(cycle + 2, lambda: self.set_err(8 + memory, cycle + 2))
             return None if write else 0
         return self.memories[memory].repaired(cycle, write, address, self.live[memory], data)
