@@ -164,6 +164,11 @@ crosscheck:
 	  --records build/crosscheck/diag_decoder_m9.records --workers $(CROSSCHECK_WORKERS) || status=1; \
 	exit $$status
 
+# LONG CONTROLLER PHASE
+# Not in CI. The phase of 2^24 patterns at M = 4, where PATTERN wraps, runs for about an hour.
+lbist_long:
+	bash dv/lbist/long.sh
+
 # GATE-LEVEL CHECK OF THE M = 4 NETLISTS
 # Not in CI. The codec and the logic BIST controller are synthesized at M = 4 into build/gls/flow
 # and build/gls/lbist_flow, each again only when a file of its list or the flow config is newer.

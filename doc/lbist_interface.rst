@@ -562,13 +562,52 @@ transfer takes two clocks.
      - RW
      - bits [32i + 31 : 32i] of the staged word (0)
 
-Busy is high while a run is active. The state field is for software to watch
-a run, and is not part of the cycle-exact schedule. It reads 0 exactly when
-busy is low. The phase number is the number of the phase in the run, from 0,
-and advances at the end of each compare that does not end the run.
-``PATTERN`` returns to 0 when a phase's header is read and advances at the end
-of the cycle in which a capture begins. Both return to 0 when a start is
-accepted and keep their values after a run ends. Phases run, failing phases,
+A read of ``STATUS`` or ``PATTERN`` returns the values of its access phase.
+A read whose access phase is cycle t sees every change made up to the end of
+cycle t − 1, and bit 16 is ``lb_req_sel`` in cycle t. Busy is high while a run
+is active, from cycle t0 + 1 to its end cycle e. The state field reads 0
+exactly when busy is low. During a run it takes each value below from the
+cycle given and keeps it until the next row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - from cycle
+   * - 1 start wait
+     - t0 + 1
+   * - 2 fetch
+     - f + 1, after every header read
+   * - 3 shift
+     - f + k + 2, and after every capture but the phase's last, the first
+       cycle in which the next shift may be decided (a + W + 1, or the cycle
+       after a late handshake completes)
+   * - 4 capture
+     - s + 1, where s is the cycle in which the last shift of a load is
+       decided
+   * - 5 flush
+     - the first cycle in which a shift may be decided after the phase's last
+       capture
+   * - 6 drain and compare
+     - s_f + 1, up to and including the compare cycle c
+   * - 7 ending after an abort
+     - from a + 1 until the capture state ends, every cycle in which an abort
+       is pending
+   * - 0 idle
+     - e + 1
+
+The capture state therefore holds while the last shifts of the load are still
+driven, while the handshake is awaited, and through the whole window, and
+after a timeout it holds up to the cycle in which the handshake completes. The
+beginning of a capture, the request and an error that does not end the run
+change nothing. In its end cycle a run still reads the state of that cycle,
+for example 6 in a compare that ends the run or 3 when an abort ends a load.
+
+The phase number is the number of the phase in the run, from 0, and advances
+at the end of each compare that does not end the run. ``PATTERN`` returns to 0
+at the end of the cycle in which a phase's header is read, and advances at the
+end of the cycle in which a capture begins. Both return to 0 at the end of
+cycle t0 and keep their values after a run ends. Phases run, failing phases,
 the first failing phase and both signatures are updated at the end of each
 compare cycle, so software can watch them and a run cut by a controller reset
 keeps what its compares recorded.

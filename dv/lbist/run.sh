@@ -8,7 +8,7 @@ build=${BUILD:-$root/build/lbist}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 seed=${SEED:-1}
-jobs_max=3
+jobs_max=${LBIST_JOBS:-3}
 builds=${LBIST_BUILDS:-9 4}
 patterns=("$@")
 

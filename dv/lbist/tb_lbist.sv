@@ -9,6 +9,7 @@ module tb_lbist #(
   localparam integer MAX_REQUESTS = 1 << 16;
   localparam integer MAX_EVENTS = 1024;
   localparam integer MAX_PROBES = 16;
+  localparam integer MAX_TRACE = 1 << 14;
   localparam integer RUN_LIMIT = 8_000_000;  // clocks of one simulation
   localparam integer REPORT_LIMIT = 10;
 
@@ -130,6 +131,7 @@ module tb_lbist #(
       .M(M)
   ) chains (
       .clk          (clk),
+      .checked      (powered),
       .shift_en     (lb_shift_en),
       .scan_in      (lb_scan_in),
       .capture_pulse(capture_pulse),
@@ -481,12 +483,14 @@ module tb_lbist #(
   logic [ 31:0] result_mem    [16];
   logic [255:0] event_mem     [MAX_EVENTS];
   logic [ 63:0] probe_mem     [MAX_PROBES];
+  logic [ 95:0] trace_mem     [MAX_TRACE];  // cycle, STATUS[15:0], PATTERN
   string        case_folder;
   string        cases_root;
   int           shift_total;
   int           request_total;
   int           event_total;  // -1 without cuts.hex
   int           probe_total;
+  int           trace_total;  // -1 without status.hex
 
   function automatic bit file_exists(input string name);
     int handle;
@@ -552,6 +556,12 @@ module tb_lbist #(
       return 1'b0;
     end
     if (probe_total > 0) $readmemh({folder, "/probes.hex"}, probe_mem, 0, probe_total - 1);
+    trace_total = count_lines({folder, "/status.hex"});
+    if (trace_total > MAX_TRACE) begin
+      fail($sformatf("%s: %0d traced cycles exceed the testbench", folder, trace_total));
+      return 1'b0;
+    end
+    if (trace_total > 0) $readmemh({folder, "/status.hex"}, trace_mem, 0, trace_total - 1);
     if (shift_total > 0) $readmemh({folder, "/shifts.hex"}, shift_mem, 0, shift_total - 1);
     if (request_total > 0) $readmemh({folder, "/requests.hex"}, request_mem, 0, request_total - 1);
     if (chains.load_faults({folder, "/faults.hex"}) < 0) begin

@@ -907,83 +907,118 @@
   endtask
 
   // STATUS WALK
-  // Each read is placed at least two clocks from the schedule's edges, because
-  // the state field is not cycle-exact, and three clocks after the one before. Phase 0 fetches nine optional words,
-  // phases have two patterns, and the case's abort falls in phase 1's last
-  // capture, so the run ends in the ending state.
-  task automatic status_at(input int access, input logic [2:0] state, input int phase,
-                           input string what);
-    logic [31:0] data;
-    bit error;
-    apb_at(access, 1'b0, LB_REG_STATUS, 32'h0, data, error);
-    @(negedge clk);
-    if (error || data !== {15'h0, req_sel_seen[access%64], 8'(phase), 4'h0, state, state != 3'd0})
-      fail($sformatf("%s: STATUS 0x%08x pslverr %0d in t0 + %0d, expected state %0d phase %0d",
-                     what, data, error, access - base, state, phase));
+  // The case runs as written, without its abort and with the acknowledge stuck
+  // high, each from its own folder. A transfer takes two clocks, so each run is
+  // made four times, reading STATUS in the even and then the odd cycles after
+  // t0, and PATTERN the same way. Cycle t0 + 1 follows the start's access phase
+  // and is never read. The run with the abort cannot read the cycles from the
+  // one before its write to the one after, and the run without the abort is
+  // the same up to the write, so it reads the first two of them.
+  task automatic walk_access(input int access, input bit write, input logic [11:0] address,
+                             input logic [31:0] data, output logic [31:0] read_data,
+                             output bit error);
+    if (access == apb_access + 2) apb_now(write, address, data, read_data, error);
+    else apb_at(access, write, address, data, read_data, error);
   endtask
 
-  task automatic pattern_at(input int access, input int expected, input string what);
+  function automatic void walk_check(input int access, input bit pattern_pass,
+                                     input logic [31:0] data, input bit error,
+                                     inout logic [7:0] states, input string what);
+    int line;
+    logic [31:0] expected;
+    line = access - base - 1;
+    if (line < 0 || line >= trace_total || int'(trace_mem[line][95:64]) != access - base) begin
+      fail($sformatf("%s: no model value for t0 + %0d", what, access - base));
+      return;
+    end
+    if (pattern_pass) expected = trace_mem[line][31:0];
+    else expected = {15'h0, req_sel_seen[access%64], trace_mem[line][47:32]};
+    if (error || data !== expected)
+      fail($sformatf("%s: 0x%08x pslverr %0d in t0 + %0d, expected 0x%08x", what, data, error,
+                     access - base, expected));
+    if (!pattern_pass) states[expected[3:1]] = 1'b1;
+  endfunction
+
+  task automatic walk_run(input int pass, input bit with_reset, input int abort_at,
+                          inout logic [7:0] states, input string what);
+    int t0;
+    int next;
+    int last;
+    int held;
+    bit holding;
+    bit pattern_pass;
+    logic [11:0] address;
     logic [31:0] data;
+    logic [31:0] held_data;
     bit error;
-    apb_at(access, 1'b0, LB_REG_PATTERN, 32'h0, data, error);
-    if (error || data !== 32'(expected))
-      fail($sformatf("%s: PATTERN 0x%08x pslverr %0d in t0 + %0d, expected %0d", what, data,
-                     error, access - base, expected));
+    bit held_error;
+    bit abort_due;
+    pattern_pass = pass >= 2;
+    address = pattern_pass ? LB_REG_PATTERN : LB_REG_STATUS;
+    abort_due = abort_at != 0;
+    holding = 1'b0;
+    case_start(with_reset, 1'b0, t0);
+    next = t0 + 2 + pass % 2;
+    last = t0 + trace_total;
+
+    // Each read is checked after the next transfer, once lb_req_sel of its
+    // access cycle has been recorded.
+    while (next <= last) begin
+      if (abort_due && next >= t0 + abort_at - 1) begin
+        walk_access(t0 + abort_at, 1'b1, LB_REG_CTRL, setup_mem[13] | CTRL_ABORT, data, error);
+        if (error) fail($sformatf("%s: abort refused", what));
+        next = t0 + abort_at + (next == t0 + abort_at ? 2 : 3);
+        abort_due = 1'b0;
+        continue;
+      end
+      walk_access(next, 1'b0, address, 32'h0, data, error);
+      if (holding) walk_check(held, pattern_pass, held_data, held_error, states, what);
+      held = next;
+      held_data = data;
+      held_error = error;
+      holding = 1'b1;
+      next += 2;
+    end
+    @(negedge clk);
+    if (holding) walk_check(held, pattern_pass, held_data, held_error, states, what);
+    case_finish(what);
   endtask
 
   task automatic test_status_walk();
-    int t0;
-    int length;
+    string root;
+    string variants[3];
+    string labels[3];
     int abort_at;
-    int points[$];
-    logic [31:0] data;
-    bit error;
-    if (!load_case(case_folder)) return;
-    length = case_l();
-    abort_at = int'(setup_mem[10]);
-    setup_mem[10] = 0;
-    if (setup_mem[2] != 8 || request_total != 4 || shift_total != 5 * length ||
-        shift_cycle(0) < 13 || abort_at != int'(request_mem[3]) + 2 ||
-        int'(result_mem[0]) < abort_at + 12) begin
-      fail("the case does not have the expected shape");
-      return;
+    logic [7:0] states;
+    root = case_folder;
+    variants = '{"", "/full", "/stuck"};
+    labels = '{"run with its abort", "run without the abort", "acknowledge stuck high"};
+    states = '0;
+    foreach (variants[v]) begin
+      if (!load_case({root, variants[v]})) return;
+      if (trace_total < 1) begin
+        fail($sformatf("%s%s/status.hex missing", root, variants[v]));
+        return;
+      end
+      abort_at = int'(setup_mem[10]);
+      setup_mem[10] = 0;
+      if (abort_at != 0 && abort_at < 4) begin
+        fail("the abort must follow the first reads");
+        return;
+      end
+      for (int pass = 0; pass < 4; pass++) begin
+        string what;
+        string register_name;
+        string parity;
+        register_name = "STATUS";
+        if (pass >= 2) register_name = "PATTERN";
+        parity = "even";
+        if (pass % 2 == 1) parity = "odd";
+        what = $sformatf("%s, %s in %s cycles", labels[v], register_name, parity);
+        walk_run(pass, v == 0 && pass == 0, abort_at, states, what);
+      end
     end
-
-    case_start(1'b1, 1'b0, t0);
-    points = '{5, shift_cycle(1) + 3, int'(request_mem[0]) + 4, int'(request_mem[0]) + 7,
-               shift_cycle(length + 1) + 3, shift_cycle(2 * length + 1) + 3,
-               shift_cycle(3 * length - 1) + 1, shift_cycle(3 * length + 1) + 3,
-               shift_cycle(3 * length + 1) + 6, int'(request_mem[2]) + 4, abort_at,
-               abort_at + 6};
-    for (int i = 1; i < points.size(); i++)
-      if (points[i] < points[i-1] + 3) fail($sformatf("STATUS read %0d does not fit the schedule", i));
-
-    status_at(t0 + points[0], LB_ST_FETCH, 0, "fetch of phase 0");
-    status_at(t0 + points[1], LB_ST_SHIFT, 0, "load of pattern 0");
-    status_at(t0 + points[2], LB_ST_CAPTURE, 0, "capture 0");
-    pattern_at(t0 + points[3], 1, "after capture 0");
-    status_at(t0 + points[4], LB_ST_SHIFT, 0, "load of pattern 1");
-    status_at(t0 + points[5], LB_ST_FLUSH, 0, "flush of phase 0");
-    status_at(t0 + points[6], LB_ST_COMPARE, 0, "drain of phase 0");
-    status_at(t0 + points[7], LB_ST_SHIFT, 1, "load of phase 1");
-    pattern_at(t0 + points[8], 0, "first load of phase 1");
-    status_at(t0 + points[9], LB_ST_CAPTURE, 1, "capture 0 of phase 1");
-    apb_at(t0 + points[10], 1'b1, LB_REG_CTRL, setup_mem[13] | CTRL_ABORT, data, error);
-    if (error) fail("abort refused");
-    status_at(t0 + points[11], LB_ST_STOP, 1, "abort in capture 1 of phase 1");
-    case_finish("aborted run");
-    status_at(cycle + 3, LB_ST_IDLE, 1, "after the abort");
-
-    // START WAIT
-    occ.mode = OCC_STUCK;
-    idle_cycles(4);
-    start_stuck(32'h0, t0);
-    status_at(t0 + 6, LB_ST_WAIT, 0, "start wait");
-    pattern_at(t0 + 10, 0, "start wait");
-    apb_at(t0 + 20, 1'b1, LB_REG_CTRL, CTRL_ABORT, data, error);
-    expect_end(t0 + 21, "abort in the start wait");
-    checking = 1'b0;
-    status_at(cycle + 3, LB_ST_IDLE, 0, "after the start wait");
+    if (states !== 8'hff) fail($sformatf("STATUS states read 0x%02x, expected all eight", states));
     occ.mode = OCC_ANSWER;
     reset_occ();
   endtask

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import sys
 import time
@@ -9,6 +10,13 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model import lbist  # noqa: E402
 
 WATCHDOG_MARGIN = 2000
+
+# The status walk also runs its case without the abort and with the acknowledge stuck high, each
+# written as a case of its own in a subfolder.
+STATUS_VARIANTS = {
+    "full": {"abort_cycle": 0},
+    "stuck": {"abort_cycle": 0, "occ_mode": lbist.OCC_STUCK_HIGH},
+}
 
 
 def setup_values(case, result):
@@ -49,7 +57,7 @@ def write_lines(path, lines):
         handle.write("\n")
 
 
-def write_case(case, result, folder):
+def write_case(case, result, folder, trace=False):
     os.makedirs(folder, exist_ok=True)
     registers = result.registers()
 
@@ -69,6 +77,12 @@ def write_case(case, result, folder):
     write_lines(os.path.join(folder, "cuts.hex"),
                 [f"{cycle:08x}" + "".join(f"{snapshot[name]:08x}" for name in names)
                  for cycle, snapshot in result.events])
+
+    # STATUS[15:0] and PATTERN read in every cycle from t0 + 1 to a few cycles after the end
+    if trace:
+        write_lines(os.path.join(folder, "status.hex"),
+                    [f"{cycle:08x}{status:08x}{pattern:08x}"
+                     for cycle, (status, pattern) in enumerate(lbist.status_trace(result, case.config), 1)])
 
     # PATTERN reads of a long run, cycle and value
     if case.description.get("long"):
@@ -96,7 +110,16 @@ def generate(path, parent):
         problems = case.verify(result)
         if problems:
             return False, f"{case.name or name}: FAIL {'; '.join(problems)}"
-        write_case(case, result, os.path.join(parent, case.name))
+        folder = os.path.join(parent, case.name)
+        walk = case.description.get("directed") == "status_walk"
+        write_case(case, result, folder, walk)
+        if walk:
+            for variant, changes in STATUS_VARIANTS.items():
+                other = copy.copy(case)
+                other.config = copy.copy(case.config)
+                for key, value in changes.items():
+                    setattr(other.config, key, value)
+                write_case(other, other.run(), os.path.join(folder, variant), True)
         return True, summary(case, result)
     except (lbist.ModelError, KeyError, ValueError, TypeError) as error:
         return False, f"{name}: FAIL {error}"

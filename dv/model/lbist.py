@@ -634,6 +634,9 @@ class Handshake:
 # SEQUENCER
 WAIT, FETCH, SHIFT, CAPTURE, FLUSH, COMPARE = "wait", "fetch", "shift", "capture", "flush", "compare"
 
+# STATUS state codes
+ST_IDLE, ST_WAIT, ST_FETCH, ST_SHIFT, ST_CAPTURE, ST_FLUSH, ST_COMPARE, ST_STOP = range(8)
+
 
 class RunEnd(Exception):
     pass
@@ -700,6 +703,7 @@ class Result:
         self.compares = []
         self.cut = False  # ended by a controller reset, so nothing was written at the end
         self.events = []  # (cycle, registers) after every compare and the first timeout
+        self.steps = []  # (first cycle, STATUS state) at every row of the status table
 
     def registers(self, done=None):
         flags = 0
@@ -822,6 +826,7 @@ class Controller:
 
     def start_wait(self):
         self.state = WAIT
+        self.result.steps.append((1, ST_WAIT))
         while True:
             self.check_cycle(*([ERR_CLOCK] if self.cycle == 1 + LIMIT else []))
             if not self.handshake.busy():
@@ -832,6 +837,7 @@ class Controller:
         self.state = FETCH
         first = self.cycle
         self.result.fetches.append(first)
+        self.result.steps.append((first + 1, ST_FETCH))
         header = decode_header(self.read(address))
         self.advance()
 
@@ -848,6 +854,7 @@ class Controller:
         self.last_flag = header["last"]
         self.settings = apply_words(self.settings, header, words)
         self.earliest = first + count + 2
+        self.result.steps.append((self.earliest, ST_SHIFT))
         return address + 1 + count
 
     def wait_shift(self):
@@ -909,12 +916,16 @@ class Controller:
                 if k == 0:
                     self.result.pattern_starts.append(self.cycle)
                 self.shift(load=True, unload=pattern > 0)
+            self.result.steps.append((self.last_decision + 1, ST_CAPTURE))
             self.capture(self.last_decision + config.cadence)
+            final = pattern == header["patterns"] - 1
+            self.result.steps.append((self.earliest, ST_FLUSH if final else ST_SHIFT))
             self.state = SHIFT
 
         self.state = FLUSH
         for k in range(length):
             self.shift(load=False, unload=True)
+        self.result.steps.append((self.last_decision + 1, ST_COMPARE))
 
         self.state = COMPARE
         compare = self.last_decision + DRAIN
@@ -947,6 +958,39 @@ class Controller:
 
 def run_program(config, memory, faults=None):
     return Controller(config, memory, faults).run()
+
+
+# STATUS AND PATTERN ON EVERY CLOCK
+def status_trace(result, config, after=4):
+    """(STATUS[15:0], PATTERN) read with the access phase in each cycle from 1 to the end + after."""
+    if result.cut or result.end is None or not result.steps:
+        raise ModelError("a status trace needs a run that ends without a controller reset")
+    end = result.end
+    abort_from = config.abort_cycle + 1 if config.abort_cycle else None
+    begins = [request - 1 for request in result.requests]
+    advances = [c for c in result.compares if c < end]
+    headers = [f for f in result.fetches if f < end]  # a header due in the end cycle is not read
+    steps = result.steps
+
+    trace = []
+    state, since = ST_IDLE, 0
+    index = 0
+    for t in range(1, end + after + 1):
+        while index < len(steps) and steps[index][0] <= t:
+            since, state = steps[index]
+            index += 1
+        phase = sum(1 for c in advances if c < t)
+        header = max((f for f in headers if f < t), default=0)
+        pattern = sum(1 for a in begins if header <= a < t) % (1 << 24)
+        if t > end:
+            trace.append((phase << 8, pattern))
+            continue
+        shown = state
+        if state == ST_CAPTURE and abort_from is not None and t >= abort_from and \
+                any(since <= a < t for a in begins):
+            shown = ST_STOP
+        trace.append((1 | shown << 1 | phase << 8, pattern))
+    return trace
 
 
 # CASE DESCRIPTION

@@ -308,6 +308,55 @@ def test_limit():
     assert (result.end, result.errors) == (point + 4096, {lbist.ERR_CLOCK, lbist.ERR_TIMEOUT})
 
 
+# STATUS ON EVERY CLOCK
+# The trace is held against the schedule's own lists: shift decisions read shift or flush, request
+# rises capture, compares drain and compare, and the run is busy exactly up to its end.
+STATUS_RUNS = [
+    (dict(length=3, cadence=1, window=16, latency=0), False),
+    (dict(length=2, cadence=8, window=16, latency=20), False),
+    (dict(length=4, cadence=3, window=40, latency=5, abort_cycle=60), False),  # in a load
+    (dict(length=4, cadence=3, window=40, latency=5, abort_cycle=75), True),  # before the handshake completes
+    (dict(length=2, cadence=2, window=16, latency=2, abort_cycle=42), True),  # after it, inside the window
+    (dict(length=2, cadence=1, window=16, occ_mode=lbist.OCC_STUCK_HIGH), False),
+]
+
+
+@pytest.mark.parametrize("fields, stopping", STATUS_RUNS)
+def test_status_trace_follows_the_schedule(fields, stopping):
+    config = lbist.Config(m=4, n=15, **fields)
+    memory = one_phase(patterns=2, last=False, mask=0) + one_phase(patterns=3)
+    result = lbist.run_program(config, memory)
+    trace = lbist.status_trace(result, config)
+    assert len(trace) == result.end + 4
+
+    def state(cycle):
+        return (trace[cycle - 1][0] >> 1) & 7
+
+    assert [status & 1 for status, _ in trace] == [1] * result.end + [0] * 4
+    assert all(state(t) == lbist.ST_IDLE for t in range(result.end + 1, result.end + 5))
+    assert state(1) == lbist.ST_WAIT
+    for f in result.fetches:
+        if f + 1 <= result.end:
+            assert state(f + 1) == lbist.ST_FETCH
+    flushes = {cycle for phase_end in result.compares
+               for cycle, _ in result.shifts if phase_end - 4 - config.length * config.cadence < cycle < phase_end}
+    for cycle, _ in result.shifts:
+        assert state(cycle - 1) == (lbist.ST_FLUSH if cycle in flushes else lbist.ST_SHIFT)
+    for request in result.requests:
+        assert state(request) in (lbist.ST_CAPTURE, lbist.ST_STOP)
+    for compare in result.compares:
+        assert state(compare) == lbist.ST_COMPARE
+        assert trace[compare][0] >> 8 == (trace[compare - 1][0] >> 8) + (compare < result.end)
+    stops = [t for t in range(1, result.end + 1) if state(t) == lbist.ST_STOP]
+    if stopping:
+        assert stops == list(range(config.abort_cycle + 1, result.end + 1))
+        assert result.errors == {lbist.ERR_ABORTED}
+    else:
+        assert not stops
+    header = max(result.fetches, default=0)
+    assert trace[-1][1] == len([r for r in result.requests if r > header])
+
+
 # PROGRAM LAYOUT
 def field(word, low, width):
     return (word >> low) & ((1 << width) - 1)

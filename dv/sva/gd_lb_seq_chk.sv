@@ -292,6 +292,32 @@ module gd_lb_seq_chk #(
   a_state_idle :
   assert property ((seq_state == LB_ST_IDLE) == !seq_busy);
 
+  // STATE FIELD ALONG THE SCHEDULE
+  a_state_fetch :
+  assert property ((seq_fetch_first || seq_fetch_next) && !seq_run_end |=> seq_state == LB_ST_FETCH);
+
+  a_state_first_load :
+  assert property (seq_misr_clear && !seq_run_end |=> seq_state == LB_ST_SHIFT);
+
+  a_state_at_shift :
+  assert property (seq_shift |-> seq_state == (seq_flush ? LB_ST_FLUSH : LB_ST_SHIFT));
+
+  a_state_after_load :
+  assert property (seq_shift && !seq_flush && shifts_q == {1'b0, length_m1_ref} |=>
+                   seq_state == LB_ST_CAPTURE);
+
+  a_state_capture_begin :
+  assert property (hs_start |-> seq_state == LB_ST_CAPTURE);
+
+  a_state_in_capture :
+  assert property (seq_busy && after_capture_q &&
+                   (capture_age_q <= {2'b0, window_ref} || capture_open_q) |->
+                   seq_state == (abort_q ? LB_ST_STOP : LB_ST_CAPTURE));
+
+  a_state_drain :
+  assert property (seq_busy && (compare_pipe_q != '0 || seq_cmp_valid) |->
+                   seq_state == LB_ST_COMPARE);
+
   a_complete_at_end :
   assert property (seq_run_complete |-> seq_run_end && seq_cmp_valid && !abort_pending);
 
