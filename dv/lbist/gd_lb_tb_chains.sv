@@ -2,6 +2,7 @@ module gd_lb_tb_chains #(
     parameter integer M = 9
 ) (
     input  logic              clk,
+    input  logic              checked,     // the controller has left its power-up state
     input  logic              shift_en,
     input  logic [(1<<M)-2:0] scan_in,
     input  logic              capture_pulse,
@@ -179,14 +180,14 @@ module gd_lb_tb_chains #(
     word_t tail;
     word_t random_mask;
     if (shift_en === 1'b1) begin
-      if (capture_req === 1'b1 || capture_ack === 1'b1)
+      if (checked && (capture_req === 1'b1 || capture_ack === 1'b1))
         violation("chains shift during a capture handshake");
-      if (capture_pulse) violation("shift and capture on one clock");
+      if (checked && capture_pulse) violation("shift and capture on one clock");
       head = (head + length - 1) % length;
       chain_mem[head] = scan_in;
       shifts++;
       unload_cycle++;
-    end else if (shift_en !== 1'b0) begin
+    end else if (checked && shift_en !== 1'b0) begin
       violation($sformatf("shift_en is %b", shift_en));
     end
     if (capture_pulse) capture();
