@@ -464,7 +464,8 @@ module gd_mb_seq #(
   assign seq_clear = start_take;
   assign seq_pass_start = pass_start_q;
   assign seq_bira_init = start_take && (reg_mode == MB_MODE_REPAIR);
-  assign seq_fresh = fresh_q;
+  // The analyzers load their start set in S + 1, before the run's fresh bit is taken.
+  assign seq_fresh = start_take ? reg_fresh : fresh_q;
   assign seq_stage_load = pass_end && !last_pass && !aborted_q;
   assign seq_use_staged = use_staged_q;
   assign seq_commit = run_end && !aborted_q && repair_q;

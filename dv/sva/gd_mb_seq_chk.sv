@@ -131,7 +131,15 @@ module gd_mb_seq_chk #(
   logic [1:0] next_bg;
   logic last_op;
 
-  assign table_in_use = builtin_ref ? MB_MARCH_C_MINUS : reg_table;
+  // A register reset clears the element table in the cycle the run's abort is taken, while the
+  // operation of that cycle still comes from the table of the run, so the reference keeps a copy.
+  logic [TABLE_W-1:0] table_run_q;
+
+  always @(posedge clk) begin
+    if (start_ok) table_run_q <= reg_table;
+  end
+
+  assign table_in_use = builtin_ref ? MB_MARCH_C_MINUS : table_run_q;
   assign entry_word = table_in_use[seq_elem*MB_ELEM_W+:MB_ELEM_W];
   assign entry_kind = entry_word[1:0];
   assign entry_count = entry_word[5:3];
