@@ -171,7 +171,9 @@ access is ignored without an error when the functional domain is in reset in
 cycle t.
 
 The macros and the spare rows hold data and are never reset. Their contents
-are undefined at power-up.
+are undefined at power-up. A run overwrites the selected memories, and a run
+that ends aborted leaves their contents undefined. Operations in flight when a
+register reset begins may be made through the reset solution.
 
 Test program
 ------------

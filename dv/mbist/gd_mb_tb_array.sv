@@ -1,0 +1,14 @@
+module gd_mb_array #(
+    parameter integer ADDR_W = 5
+) (
+    input  wire              clk,
+    input  wire              ce_in,
+    input  wire              we_in,
+    input  wire [ADDR_W-1:0] addr_in,
+    input  wire [      38:0] wd_in,
+    output reg  [      38:0] rd_out
+);
+
+  `include "gd_mb_tb_storage.svh"
+
+endmodule

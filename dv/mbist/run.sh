@@ -1,0 +1,219 @@
+#!/usr/bin/env bash
+set -u
+export PYTHONDONTWRITEBYTECODE=1
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+build=${BUILD:-$root/build/mbist}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+seed=${SEED:-1}
+jobs_max=${MBIST_JOBS:-2}
+builds=${MBIST_BUILDS:-full reduced}
+patterns=("$@")
+
+# SELECTION
+# Arguments are substrings of test names. With none, every test runs.
+wanted() {
+  [ ${#patterns[@]} -eq 0 ] && return 0
+  local pattern
+  for pattern in "${patterns[@]}"; do
+    [[ $1 == *"$pattern"* ]] && return 0
+  done
+  return 1
+}
+directed_tests="reg_reset reg_refused err_w1c irq prog_errors fn_unselected fn_dropped
+  abort_passes abort_edges mb2_reset_raw mb2_reset_verify mb2_reset_pause preset_run
+  rst_traffic both_resets mb1_poweron mb1_restart mb1_auto_late mb3_extend mb3_fresh mb3_cut
+  mb4_empty_fields mb4_unselected mb5_preset"
+
+declare -A parameters=([full]="-GNMEM=4 -GADDR_W=11" [reduced]="-GNMEM=2 -GADDR_W=5")
+
+# COVERAGE
+# With COVERAGE_DATA set to a folder, each simulation writes its data there.
+coverage_build=()
+coverage_run() { :; }
+if [ -n "${COVERAGE_DATA:-}" ]; then
+  coverage_build=(--coverage-line --coverage-user)
+  coverage_run() { echo "+verilator+coverage+file+$COVERAGE_DATA/unit_mbist_${1#mbist_}.dat"; }
+fi
+
+mkdir -p "$build/logs"
+rm -f "$build"/logs/*.result
+
+# SOURCES
+# The storage models of the testbench replace the macro model and the
+# reduced build's array, so gd_mb_array.v is taken out of the RTL list.
+grep -v 'gd_mb_array\.v' "$root/rtl/gd_mbist.f" >"$build/rtl.f"
+sources=(-f "$build/rtl.f" -f dv/sva/gd_mb_sva.f -f dv/mbist/tb.f)
+missing=""
+for list in rtl/gd_mbist.f dv/sva/gd_mb_sva.f dv/mbist/tb.f; do
+  if [ ! -f "$root/$list" ]; then
+    missing="$missing $list"
+    continue
+  fi
+  while read -r file; do
+    case $file in
+      +* | -* | "") ;;
+      *) [ -f "$root/$file" ] || missing="$missing $file" ;;
+    esac
+  done <"$root/$list"
+done
+
+# Generated files above 2 MB are compiled without optimization, because -Os
+# spends many minutes on the testbench's one large function and it is not
+# where the simulation spends its time.
+build_one() {
+  local size=$1
+  local folder="$build/$size"
+  if [ -n "$missing" ]; then
+    echo "build $size: missing$missing" >"$build/$size.build.log"
+    return 1
+  fi
+  {
+    # shellcheck disable=SC2086
+    (cd "$root" && verilator --cc --exe --main -Mdir "$folder" --timing --assert -Wno-fatal \
+      "${coverage_build[@]}" ${parameters[$size]} --top-module tb_mbist -Irtl/include -o tb \
+      "${sources[@]}") || return 1
+    local rules="$folder/large_files.mk"
+    : >"$rules"
+    local source object
+    for source in "$folder"/*.cpp; do
+      case $source in *__Slow.cpp) continue ;; esac
+      if [ "$(stat -c %s "$source")" -gt 2097152 ]; then
+        object=$(basename "${source%.cpp}.o")
+        printf '%s: OPT_FAST = -O0\n%s: VK_PCH_I_FAST = -include Vtb_mbist__pch.h\n' \
+          "$object" "$object" >>"$rules"
+      fi
+    done
+    MAKEFILES="$rules" make -C "$folder" -f Vtb_mbist.mk -j 2
+  } >"$build/$size.build.log" 2>&1
+}
+
+declare -A build_ok
+for size in $builds; do
+  if build_one "$size"; then
+    build_ok[$size]=1
+  else
+    build_ok[$size]=0
+  fi
+done
+
+# CASES
+cases_dir="$build/cases"
+rm -rf "$cases_dir"
+mkdir -p "$cases_dir"
+case_files=("$root"/dv/tests/cases/mbist/*.json)
+[ -e "${case_files[0]}" ] || case_files=()
+gen_code=0
+if [ ${#case_files[@]} -gt 0 ]; then
+  (cd "$root" && python3 dv/model/mb_gen.py "${case_files[@]}" -o "$cases_dir") \
+    >"$build/gen.log" 2>&1
+  gen_code=$?
+fi
+
+# Prints one line per case: name, test.
+case_list=$(python3 - "${case_files[@]}" <<'PYTHON'
+import json, os, sys
+for path in sys.argv[1:]:
+    name = os.path.basename(path)[:-len(".json")]
+    try:
+        with open(path) as handle:
+            print(name, json.load(handle).get("directed", "case"))
+    except (OSError, ValueError):
+        print(name, "unreadable")
+PYTHON
+)
+
+# SIMULATION
+# One line per test in logs/NAME.result, printed in order at the end.
+simulate() {
+  local name=$1 size=$2 test=$3 folder=$4
+  local log="$build/logs/$name.log"
+  local result="$build/logs/$name.result"
+  if [ "${build_ok[$size]:-0}" != 1 ]; then
+    echo "FAIL $name: build $size failed, see $build/$size.build.log" >"$result"
+    return
+  fi
+  # shellcheck disable=SC2046
+  (cd "$build" && timeout 1200 "$build/$size/tb" +test="$test" +name="$name" +case="$folder" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" $(coverage_run "$name")) >"$log" 2>&1
+  local code=$?
+  local line
+  line=$(grep -E "^(PASS|FAIL) $name(:|$)" "$log" | head -1)
+  if [ "$code" -eq 124 ]; then
+    echo "FAIL $name: simulation time-out, see $log" >"$result"
+  elif [ -z "$line" ]; then
+    echo "FAIL $name: no result line, exit code $code, $(grep -m1 -E '^ERROR|%Error' "$log")" \
+      >"$result"
+  elif [ "${line%% *}" = PASS ] && grep -q '^ERROR' "$log"; then
+    echo "FAIL $name: $(grep -m1 '^ERROR' "$log")" >"$result"
+  elif [ "${line%% *}" = PASS ] && [ "$code" -ne 0 ]; then
+    echo "FAIL $name: exit code $code, see $log" >"$result"
+  else
+    echo "$line" >"$result"
+  fi
+}
+
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+}
+
+order=()
+for size in $builds; do
+  for test in $directed_tests; do
+    name="mbist_${test}_$size"
+    wanted "$name" || continue
+    order+=("$name")
+    throttle
+    simulate "$name" "$size" "$test" "" &
+  done
+done
+
+while read -r case_name test; do
+  [ -n "$case_name" ] || continue
+  name="mbist_$case_name"
+  wanted "$name" || continue
+  folder="$cases_dir/$case_name"
+  size=unknown
+  if [ -f "$folder/case.hex" ]; then
+    case $(head -2 "$folder/case.hex" | tr '\n' ' ') in
+      "00000004 0000000b ") size=full ;;
+      "00000002 00000005 ") size=reduced ;;
+    esac
+  fi
+  if [ -f "$folder/case.hex" ] && [[ " $builds " != *" $size "* ]]; then
+    continue
+  fi
+  order+=("$name")
+  reason=$(grep -E "^$case_name: FAIL" "$build/gen.log" | head -1)
+  if [ "$test" = unreadable ]; then
+    echo "FAIL $name: case file unreadable" >"$build/logs/$name.result"
+  elif [ -n "$reason" ]; then
+    echo "FAIL $name: model: ${reason#*: FAIL }" >"$build/logs/$name.result"
+  elif [ ! -f "$folder/case.hex" ]; then
+    echo "FAIL $name: no model files (mb_gen exit $gen_code), see $build/gen.log" \
+      >"$build/logs/$name.result"
+  elif [ "$size" = unknown ]; then
+    echo "FAIL $name: the case fits neither build" >"$build/logs/$name.result"
+  else
+    throttle
+    simulate "$name" "$size" "$test" "$folder" &
+  fi
+done <<<"$case_list"
+wait
+
+status=0
+for name in "${order[@]}"; do
+  if [ -f "$build/logs/$name.result" ]; then
+    cat "$build/logs/$name.result"
+  else
+    echo "FAIL $name: no result"
+  fi
+done | tee "$build/results.txt"
+if grep -q '^FAIL' "$build/results.txt"; then
+  status=1
+fi
+exit $status
