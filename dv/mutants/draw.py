@@ -22,9 +22,16 @@ UNIT_TESTS = {
     "gd_index_payload": "bash dv/unit/fe_dec/run.sh",
     "gd_index_dec": "bash dv/unit/fe_dec/run.sh",
     "gd_diag_decoder": "bash dv/mutants/diag_m4.sh",
+    "gd_mb_bira": "bash dv/unit/mb_bira/run.sh",
 }
 TOP_TEST = "python3 dv/run_tests.py --m 4 -j 2 m4 random_clean_s4"
 LBIST_TEST = "LBIST_BUILDS=4 bash dv/lbist/run.sh m4"
+MBIST_TEST = "MBIST_BUILDS=reduced bash dv/mbist/run.sh"
+LIST_TESTS = {"rtl/gd_lbist.f": LBIST_TEST, "rtl/gd_mbist.f": MBIST_TEST}
+
+# The testbenches replace the reduced build's storage array by a fault-injecting model, so no
+# simulation can see a fault in it.
+NOT_DRAWN = {"rtl/gd_mb_array.v"}
 
 SKIP = re.compile(
     r"^\s*($|//|`|\.|\)|input\b|output\b|inout\b|wire\b|reg\b|logic\b|"
@@ -184,10 +191,10 @@ def row_for(key):
     unit = os.path.splitext(os.path.basename(path))[0]
     return {"file": path, "line": number, "old": text.strip(),
             "new": options[pick][1].strip(), "unit": unit,
-            "test": UNIT_TESTS.get(unit, LBIST_TEST if path in LBIST_FILES else TOP_TEST)}
+            "test": UNIT_TESTS.get(unit, LIST_FILES.get(path, TOP_TEST))}
 
 
-LBIST_FILES = []
+LIST_FILES = {}
 
 
 def main():
@@ -198,8 +205,10 @@ def main():
         if len(sys.argv) == 5:
             if sys.argv[3] != "--list":
                 sys.exit(USAGE)
-            files = [path for path in rtl_files(os.path.join(ROOT, sys.argv[4])) if path not in files]
-            LBIST_FILES.extend(files)
+            listing = sys.argv[4]
+            files = [path for path in rtl_files(os.path.join(ROOT, listing))
+                     if path not in files and path not in NOT_DRAWN]
+            LIST_FILES.update((path, LIST_TESTS.get(listing, TOP_TEST)) for path in files)
     elif len(sys.argv) != 1:
         sys.exit(USAGE)
 

@@ -103,12 +103,16 @@ fi
 # A mutant that does not elaborate in both builds of every top that lists its file is no kill.
 if [ $clean -eq 0 ]; then
   file=$(python3 -c 'import csv,sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1])) if r["id"] == sys.argv[2]))' "$table" "$id")
-  for top in gd_codec gd_lbist; do
+  for top in gd_codec gd_lbist gd_mbist; do
     grep -qx "$file" "$copy/rtl/$top.f" || continue
-    for m in 9 4; do
-      if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -GM=$m \
-        -y dv/models --top-module $top -f rtl/$top.f) >"$copy/lint_${top}_m$m.log" 2>&1; then
-        finish no-build "$line" - "lint $top M=$m failed"
+    builds=("-GM=9" "-GM=4")
+    [ $top = gd_mbist ] && builds=("-GNMEM=4 -GADDR_W=11" "-GNMEM=2 -GADDR_W=5")
+    for build in "${builds[@]}"; do
+      name=$(echo "$build" | tr -d ' =G-')
+      # shellcheck disable=SC2086
+      if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style $build \
+        -y dv/models --top-module $top -f rtl/$top.f) >"$copy/lint_${top}_$name.log" 2>&1; then
+        finish no-build "$line" - "lint $top $build failed"
       fi
     done
   done
@@ -121,7 +125,7 @@ log="$copy/test.log"
 if [ $code -eq 124 ]; then
   result=time-out
   detail="no result after $limit s"
-elif grep -qE '^build m[0-9] failed|^FAIL [^ ]*: (build failed|Verilator build|vector gen)' "$log"; then
+elif grep -qE '^build m[0-9] failed|^FAIL [^ ]*: (build failed|build [a-z0-9]+ failed|Verilator build|vector gen)' "$log"; then
   result=no-build
   detail=$(grep -m1 -E '^build m[0-9] failed|^FAIL ' "$log")
 elif grep -qE 'time-out after|simulation time-out' "$log"; then
