@@ -72,19 +72,19 @@ module gd_mbist #(
   );
 
   // REGISTER OUTPUTS
-  wire                       reg_start;
-  wire                       reg_abort;
-  wire                       reg_abort_req;
-  wire [      MB_MODE_W-1:0] reg_mode;
-  wire                       reg_fast_row;
-  wire                       reg_fresh;
-  wire                       reg_builtin;
-  wire [        MB_BGS-1:0] reg_bg_mask;
-  wire [           NMEM-1:0] reg_select;
-  wire [        TABLE_W-1:0] reg_table;
-  wire                       reg_run_active;
-  wire [           NMEM-1:0] reg_rep_we;
-  wire [       MB_REP_W-1:0] reg_rep_wdata;
+  wire                 reg_start;
+  wire                 reg_abort;
+  wire                 reg_abort_req;
+  wire [MB_MODE_W-1:0] reg_mode;
+  wire                 reg_fast_row;
+  wire                 reg_fresh;
+  wire                 reg_builtin;
+  wire [   MB_BGS-1:0] reg_bg_mask;
+  wire [     NMEM-1:0] reg_select;
+  wire [  TABLE_W-1:0] reg_table;
+  wire                 reg_run_active;
+  wire [     NMEM-1:0] reg_rep_we;
+  wire [ MB_REP_W-1:0] reg_rep_wdata;
 
   // A register reset aborts a run as a software abort does.
   assign reg_abort_req = reg_abort | ~reg_rst_n;
@@ -260,20 +260,20 @@ module gd_mbist #(
   genvar k;
   generate
     for (k = 0; k < NMEM; k = k + 1) begin : g_mem
-      wire                    ram_en;
-      wire                    ram_we;
-      wire [      ADDR_W-1:0] ram_addr;
-      wire [   MB_PHYS_W-1:0] ram_wdata;
-      wire                    ram_raw;
-      wire [   MB_PHYS_W-1:0] ram_rdata;
-      wire                    fail_valid;
-      wire                    fail_raw;
-      wire [    MB_ROW_W-1:0] fail_row;
-      wire [   MB_PHYS_W-1:0] fail_bits;
-      wire                    bira_any_fail;
-      wire                    bira_ok;
-      wire [    MB_REP_W-1:0] bira_solution;
-      wire [    MB_REP_W-1:0] rep_use;
+      wire                 ram_en;
+      wire                 ram_we;
+      wire [   ADDR_W-1:0] ram_addr;
+      wire [MB_PHYS_W-1:0] ram_wdata;
+      wire                 ram_raw;
+      wire [MB_PHYS_W-1:0] ram_rdata;
+      wire                 fail_valid;
+      wire                 fail_raw;
+      wire [ MB_ROW_W-1:0] fail_row;
+      wire [MB_PHYS_W-1:0] fail_bits;
+      wire                 bira_any_fail;
+      wire                 bira_ok;
+      wire [ MB_REP_W-1:0] bira_solution;
+      wire [ MB_REP_W-1:0] rep_use;
 
       gd_mb_collar #(
           .ADDR_W(ADDR_W)
