@@ -6,7 +6,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-EXCLUSION = re.compile(r"^(\S+)\s+(\d+(?:-\d+)?|/(?:[^/\\]|\\.)+/)\s+(\S.*)$")
+EXCLUSION = re.compile(r"^(\S+)\s+(all|\d+(?:-\d+)?|/(?:[^/\\]|\\.)+/)\s+(\S.*)$")
 MIN_REASON_WORDS = 3
 
 
@@ -93,7 +93,9 @@ def read_exclusions(path, files):
                 raise CoverageError("%s:%d: %s is not an RTL file" % (path, number, name))
             with open(os.path.join(ROOT, name), errors="replace") as source:
                 text = source.read().splitlines()
-            if selector.startswith("/"):
+            if selector == "all":
+                lines = set(range(1, len(text) + 1))
+            elif selector.startswith("/"):
                 pattern = re.compile(selector[1:-1])
                 lines = set(index + 1 for index, source_line in enumerate(text)
                             if pattern.search(source_line))
@@ -103,7 +105,7 @@ def read_exclusions(path, files):
                 raise CoverageError("%s:%d: %s selects no line of %s" %
                                     (path, number, selector, name))
             exclusions.append({"where": "%s:%d" % (path, number), "file": name, "lines": lines,
-                               "reason": reason, "used": 0})
+                               "whole": selector == "all", "reason": reason, "used": 0})
     return exclusions
 
 
@@ -137,6 +139,15 @@ def measure(points, files, exclusions):
 
     table = {}
     for name in files:
+        # A file that the testbenches replace by a model of their own has no data.
+        whole = [exclusion for exclusion in exclusions
+                 if exclusion["file"] == name and exclusion["whole"]]
+        if whole:
+            for exclusion in whole:
+                exclusion["used"] += 1
+            table[name] = {"lines": (0, 0), "branches": (0, 0), "missed_lines": [],
+                           "missed_branches": []}
+            continue
         if not line_counts[name] and not arms[name] and has_logic(name):
             raise CoverageError("no coverage data for %s" % name)
         excluded = set()
@@ -186,7 +197,7 @@ def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
     parser.add_argument("data", help="merged verilator_coverage data file")
     parser.add_argument("--files", action="append",
-                        help="RTL file list, repeatable (default: both tops)")
+                        help="RTL file list, repeatable (default: the three tops)")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
     parser.add_argument("--limit", type=float, default=90.0, help="percent, lines and branches")
     parser.add_argument("--details", action="store_true", help="list every missed line and arm")
@@ -194,7 +205,7 @@ def main():
 
     try:
         files = []
-        for listing in args.files or ["rtl/gd_codec.f", "rtl/gd_lbist.f"]:
+        for listing in args.files or ["rtl/gd_codec.f", "rtl/gd_lbist.f", "rtl/gd_mbist.f"]:
             files += [name for name in rtl_files(listing) if name not in files]
         points = read_points(args.data)
         exclusions = read_exclusions(args.exclusions, files)

@@ -68,6 +68,12 @@ if {$::env(DESIGN_NAME) eq "gd_codec"} {
   report_checks -path_delay max -to [get_cells {u_stream_fe.funnel_q*}] -digits 1
   puts "worst setup path into the diagnosis decoder"
   report_checks -path_delay max -to [get_cells {u_diag_decoder.*}] -digits 1 -format end
+} elseif {$::env(DESIGN_NAME) eq "gd_mbist"} {
+  puts "worst setup path into the redundancy analyzers"
+  report_checks -path_delay max -path_group clk -to [get_cells {g_mem*u_bira*}] -digits 1 -format end
+  puts "worst setup path from the line-buffer macros"
+  report_checks -path_delay max -path_group clk -from [get_cells {g_mem*u_sram.g_macro.u_ram}] -digits 1 \
+    -format end
 } else {
   puts "worst setup path into the chain inputs"
   report_checks -path_delay max -path_group clk -to [get_cells {u_prpg.*}] -digits 1 -format end
