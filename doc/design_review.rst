@@ -264,7 +264,8 @@ to ``dv/lbist/``.
      - A phase of 2^24 patterns: ``PATTERN`` wraps to 0 at its last capture.
      - low
      - ``PATTERN`` is specified modulo 2^24.
-     - none, a full run takes about 3·10^8 clocks
+     - ``long/dir_m4_pattern_wrap`` through ``make lbist_long``, outside CI
+       because it takes about 3·10^8 clocks
    * - LB-9
      - ``lb_req_sel`` was given as "request high or acknowledge not yet fallen"
        and as an OR of flops, which differ by one clock.
@@ -277,7 +278,8 @@ to ``dv/lbist/``.
      - low
      - The macro is accessed in the access cycle, and the staging registers are
        loaded by the register domain.
-     - no test places the access in that cycle (listed in the known issues)
+     - ``prog_cmd_reset`` (a ``PROG_CMD`` write and read in the last cycle
+       before a controller reset and inside it)
    * - LB-11
      - A register reset aborts a run, and a later ``CTRL`` abort while the run
        still completes would set the aborted flag that the register reset
@@ -285,3 +287,88 @@ to ``dv/lbist/``.
      - low
      - A run that a register reset aborted records nothing more.
      - ``lb2_capture_stuck`` (register reset during the wait)
+
+Memory BIST and repair engine
+-----------------------------
+
+The engine's plan was reviewed before design work by a reviewer who had only
+the requirements and the plan, and who worked ordinary operation, limits,
+errors, mode changes and the budgets. The reviewer tried the six-order
+redundancy analyzer on a stuck column seen first, mixed row and column faults,
+words with two uncovered columns and faults in the spare columns, and found no
+fail stream that it misses. The clock counts and timing paths were recomputed
+and found sound, and the flop estimate was raised by about 400. Every fix
+below is in the plan and in ``doc/mbist_interface.rst``. Case names refer to
+``dv/tests/cases/mbist/``, played by ``dv/mbist/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - MB-1
+     - ``mb_auto`` strapped high. A repair run with pause elements finds a
+       stuck column and a retention cell and repairs both. A watchdog then
+       asserts ``rst_n`` alone, and at its release the power-on run starts
+       again with the built-in table, which has no pause. It replaces the
+       repair by the column alone and drops the image pipeline's accesses for
+       half a millisecond.
+     - high
+     - A register-domain flag, set when ``presetn`` ends and cleared when the
+       power-on run completes or is aborted, starts the power-on run. A
+       functional reset alone never starts a new one, and one that cuts the
+       power-on run short makes it start again.
+     - ``mb1_poweron`` (power-on run, then a functional reset alone and no
+       second run), ``mb1_restart`` (a functional reset in the power-on run,
+       which starts again and completes)
+   * - MB-2
+     - ``rst_n`` alone at clock 10,000 of a run. The results read started and
+       not done, the done interrupt never rises and ``mb_done`` stays low, so
+       software and the safety manager wait for ever.
+     - medium
+     - A run ended by a functional reset is recorded as done, aborted and not
+       passed, and ``mb_done`` rises with ``mb_pass`` low. Busy comes from the
+       sequencer's state.
+     - ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause`` (results,
+       pins and a new start in the first cycle after the reset)
+   * - MB-3
+     - Memory 0 holds a row repair loaded from non-volatile memory for a
+       retention cell. A repair run of the built-in table finds a stuck
+       column, loads it in place of the row repair, and is aborted in its
+       verify pass. The live set now holds an unverified repair and the row
+       repair is lost. A completed run loses it too.
+     - medium
+     - The verify pass runs through a staged copy, and the staged sets are
+       written to the live sets only when the run completes. An abort or
+       either reset leaves them. The analyzers start from the live set with
+       its spares spent, unless the fresh bit asks for a new analysis.
+     - ``mb3_abort_verify``, ``mb3_rst_verify``, ``mb3_preset_verify`` (live
+       set unchanged), ``mb3_extend`` (a loaded row repair extended by a
+       column), ``mb3_fresh``
+   * - MB-4
+     - Repair mode with memories 0 and 1 selected and the background mask at
+       0. No operation runs, both analyzers see no fail, both loaded repairs
+       are erased and both memories read good. A memory select of 0 does the
+       same, and unselected memories could be written with empty sets while in
+       use.
+     - medium
+     - An empty memory select, background mask or table is a program error.
+       Only selected memories are written. A verdict of good needs at least
+       one compared read in the pass.
+     - ``r_program_errors`` (each empty field refused), ``mb4_unselected``
+       (unselected memories' repair sets and traffic unchanged by a run)
+   * - MB-5
+     - Memory 1 in functional use with column 5 repaired. ``presetn`` alone
+       in mid-line cleared the repair registers, so every stored word read bit
+       5 from the faulty column and bits 6 to 35 from their neighbours, with
+       no error.
+     - medium
+     - The live repair sets are cleared only when both resets are asserted
+       together. Either reset alone leaves them.
+     - ``mb5_preset`` (functional traffic on a column- and row-repaired memory
+       through a register reset alone, every word read back intact),
+       ``r_both_resets_clear_live``
