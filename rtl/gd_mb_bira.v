@@ -26,11 +26,10 @@ module gd_mb_bira #(
 
   localparam integer ORDER_LEN = 4;
   localparam integer LEFT_W = 3;  // 0 to 4 entries
-  localparam integer COUNT_W = 3;  // 0 to 4 valid entries
+  localparam integer LEFT_CASES = 5;  // 0 to 4 entries left
   localparam integer SPENT_CASES = 16;  // 3r + c, padded to the whole index range
   localparam integer TREE_W = 64;  // encoder and counter inputs, columns padded with 0
   localparam [LEFT_W-1:0] LEFT_FULL = 3'd4;
-  localparam [COUNT_W-1:0] COUNT_NONE = 3'd7;
 
   // ORDER AFTER THE SPENT SPARES
   // Entry 3r + c holds the order with its first r R entries and first c C entries dropped,
@@ -155,7 +154,7 @@ module gd_mb_bira #(
   wire [MB_ORDERS*ORDER_LEN-1:0] analyzer_order;
   wire [MB_ORDERS*LEFT_W-1:0] analyzer_left;
   wire [MB_ORDERS-1:0] analyzer_failed;
-  wire [MB_ORDERS*COUNT_W-1:0] analyzer_entries;
+  wire [MB_ORDERS*LEFT_CASES-1:0] analyzer_left_hot;  // zero once failed
 
   genvar n;
   generate
@@ -272,8 +271,8 @@ module gd_mb_bira #(
       assign analyzer_order[n*ORDER_LEN+:ORDER_LEN] = order_q;
       assign analyzer_left[n*LEFT_W+:LEFT_W] = left_q;
       assign analyzer_failed[n] = failed_q;
-      assign analyzer_entries[n*COUNT_W+:COUNT_W] = {2'b00, set_q[MB_REP_ROW0_V]} +
-          {2'b00, set_q[MB_REP_ROW1_V]} + {2'b00, set_q[MB_REP_COL0_V]} + {2'b00, set_q[MB_REP_COL1_V]};
+      assign analyzer_left_hot[n*LEFT_CASES+:LEFT_CASES] = failed_q ? {LEFT_CASES{1'b0}} :
+          {{LEFT_CASES - 1{1'b0}}, 1'b1} << left_q;
     end
   endgenerate
 
@@ -288,19 +287,34 @@ module gd_mb_bira #(
 
   // CHOICE
   // Combinational from the analyzer flops, because the last fail word of the raw pass is taken
-  // at the end of the cycle before E and the repair unit registers the choice in E.
-  reg [MB_REP_W-1:0] chosen_set;
-  reg [COUNT_W-1:0] chosen_entries;
-  integer i;
+  // at the end of the cycle before E and the repair unit registers the choice in E. Every valid
+  // entry used up one order entry, so the fewest valid entries is found as the most entries left.
+  reg     [LEFT_CASES-1:0] left_seen;
+  reg     [LEFT_CASES-1:0] left_best;
+  reg     [ MB_ORDERS-1:0] best;
+  reg     [ MB_ORDERS-1:0] chosen;
+  reg     [  MB_REP_W-1:0] chosen_set;
+  integer                  i;
 
   always @(*) begin
-    chosen_set = {MB_REP_W{1'b0}};
-    chosen_entries = COUNT_NONE;
+    left_seen = {LEFT_CASES{1'b0}};
     for (i = 0; i < MB_ORDERS; i = i + 1) begin
-      if (!analyzer_failed[i] && analyzer_entries[i*COUNT_W+:COUNT_W] < chosen_entries) begin
-        chosen_set = analyzer_set[i*MB_REP_W+:MB_REP_W];
-        chosen_entries = analyzer_entries[i*COUNT_W+:COUNT_W];
-      end
+      left_seen = left_seen | analyzer_left_hot[i*LEFT_CASES+:LEFT_CASES];
+    end
+
+    left_best = {LEFT_CASES{1'b0}};
+    for (i = 0; i < LEFT_CASES; i = i + 1) begin
+      if (left_seen[i]) left_best = {{LEFT_CASES - 1{1'b0}}, 1'b1} << i;
+    end
+
+    for (i = 0; i < MB_ORDERS; i = i + 1) begin
+      best[i] = (analyzer_left_hot[i*LEFT_CASES+:LEFT_CASES] & left_best) != {LEFT_CASES{1'b0}};
+    end
+
+    chosen_set = {MB_REP_W{1'b0}};
+    for (i = 0; i < MB_ORDERS; i = i + 1) begin
+      chosen[i]  = best[i] && (best & ~({MB_ORDERS{1'b1}} << i)) == {MB_ORDERS{1'b0}};
+      chosen_set = chosen_set | (analyzer_set[i*MB_REP_W+:MB_REP_W] & {MB_REP_W{chosen[i]}});
     end
   end
 
