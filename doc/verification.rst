@@ -409,9 +409,10 @@ gives its reason, and an exclusion that matches nothing also fails the run.
 Formal proofs
 -------------
 
-The proofs run on the reduced build (M = 4) with SymbiYosys (``make
-formal``). Each property is also a concurrent assertion in the unit's bound
-checker, so the simulations check it at M = 9 as well.
+The proofs run on the reduced builds (M = 4, and NMEM = 2 with ADDR_W = 5
+for the memory BIST) with SymbiYosys (``make formal``). Each property is also
+a concurrent assertion in the unit's bound checker, so the simulations check
+it at the full builds as well.
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +445,29 @@ checker, so the simulations check it at M = 9 as well.
      - the same environment reaches a start, a request, its fall and the end
        of a run, so the assumptions are not contradictory
      - cover, depth 60
+   * - ``gd_mb_bira.sby`` task ``prove``
+     - for fail words of any row and column set, any number of them, with
+       starts at any time, fresh or from any legal live set: whenever a repair
+       set holding the start entries covers every word, the analyzer reports
+       repairable, and then its solution covers every word, keeps the start
+       entries and holds legal columns
+     - k-induction, depth 2, unbounded
+   * - ``gd_mb_ram.sby`` task ``prove``
+     - for every skip set of up to two distinct columns and any spare rows, a
+       repaired read of an address returns what the last repaired write to it
+       wrote, with any accesses in between
+     - k-induction, depth 6, unbounded
+   * - ``gd_mb_collar.sby`` task ``prove``
+     - two collars that differ only in their functional requests drive the
+       same accesses while the memory is owned, so no functional write reaches
+       a memory under test
+     - k-induction, depth 4, unbounded
+   * - ``gd_mb_bira.sby``, ``gd_mb_ram.sby``, ``gd_mb_collar.sby`` task
+       ``cover``
+     - a four-entry solution, an unrepairable case and a repair on a live
+       set, two skipped columns and a spare row, and a test write that meets a
+       functional write
+     - cover, depth 8, 8 and 6
 
 ``gd_lbist_xmask.sby`` is a miter of two controllers at M = 4 that share
 their resets, APB writes and acknowledge, and whose chain tails may differ
@@ -463,7 +487,12 @@ Mutants
 ``dv/mutants/table.csv`` holds 30 one-line RTL faults of the codec, drawn once
 with ``shuf`` by ``dv/mutants/draw.py``, half of them in control logic. A later
 draw (``draw.py --add 15 --list rtl/gd_lbist.f``) added 15 rows over the logic
-BIST units, which run against the controller's tests at M = 4.
+BIST units, which run against the controller's tests at M = 4. A third
+(``--add 15 --list rtl/gd_mbist.f``) added 15 over the memory BIST units, which
+run against its reduced-build tests, and the analyzer's against its unit
+testbench. The testbench replaces the reduced build's storage array, so that
+file is not drawn from. Row 52 left the table when the analyzer's choice logic
+was rewritten and its line was gone, and row 61 was drawn in its place.
 ``make mutants`` applies each fault to a copy of the tree and runs the test
 named in its row, after checking that the test passes on the unmutated copy. A
 mutant is killed when its test fails or the cycle watchdog fires. A survivor
@@ -540,6 +569,31 @@ CI run allows or needs the flow's PDK files.
        known and at their idle levels, with 16 register reads compared with
        the reset values. The bound checkers and cover points read RTL
        internals, so they are not part of either netlist run.
+
+       The controller's part synthesizes ``gd_lbist`` at M = 4 with the same
+       flow and configuration into ``build/gls/lbist_flow``, again only when
+       a file of ``rtl/gd_lbist.f``, an include or the flow configuration is
+       newer than the netlist. Verilator runs the controller testbench on the
+       netlist, with the same two flop models and without the bound checkers,
+       on ``m4_masks_cadence_3``. That case has N = 13, L = 9, cadence 3,
+       W = 20 and four phases, and its first phase brings weights, a phase
+       mask and three cell entries in one ten-word record. An X chain and two
+       X cells stay masked in every phase, and a stuck-at-1 tail on chain 2 is
+       unmasked only in the third phase, so that compare fails. Every shift
+       and its chain inputs, every request rise, the end cycle and the result
+       registers, both signatures included, must equal the model's. Icarus
+       starts the netlist from X with the PDK's flops and holds both resets
+       for eight clocks, with ``lb_capture_ack``, ``psel`` and ``penable``
+       low. On each of the 266 clocks after the release, ``lb_chain_sel``,
+       ``lb_req_sel``, ``lb_shift_en``, ``lb_capture_req``, ``irq``,
+       ``pready``, ``pslverr``, ``lb_scan_in`` and ``prdata`` must be known
+       and the control outputs idle. Its 25 reads of every register, the
+       eight staging words and one unlisted address must return the reset
+       values of the specification.
+   * - ``make lbist_long``
+     - the controller's phase of 2^24 patterns at M = 4 (L = 1, W = 16),
+       where ``PATTERN`` wraps, built without coverage and run to its end
+       against the model, with a three-hour time-out
 
 For this state of the design we ran the codec's ``make synth``,
 ``make crosscheck`` and ``make synth GD_TOP=gd_lbist``, and each passed.
@@ -618,7 +672,10 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
        run), ``both_resets_ack`` (both resets while the acknowledge is high),
        ``reset_counts`` (a controller reset at every compare and the cycle
        after it, with the results checked against the model's cut run), and
-       ``status_walk`` (every ``STATUS`` state code)
+       ``status_walk`` (``STATUS`` and ``PATTERN`` read on every clock of the
+       case's run with its abort, without it, and with the acknowledge stuck
+       high to the limit, against the model's trace, at M = 9 and M = 4,
+       every state code read)
 
 The system test (``dv/lbist/system/``) puts ``gd_codec``, ``gd_lbist`` and
 ``gd_chain_mux`` on one set of chains and one clock controller, with the
@@ -633,3 +690,88 @@ of their own (independent phase shifter outputs, their separation, the
 compactor columns and the MISR cancellation rule), each weight's density, the
 pattern length L · cadence + W + 1 at every cadence and the independence of the
 signature from cadence, window and latency.
+
+Memory BIST and repair engine
+-----------------------------
+
+The memory BIST is verified from ``doc/mbist_interface.rst`` alone, by a model
+and a testbench whose writers did not read the RTL. The model
+(``dv/model/mbist.py``) runs the element table, the backgrounds and both
+address orders on a faulty storage, and predicts the cycle, address and data
+of every access at the storage pins of every memory, the fail stream, the
+analyzers' solution, the staging and commit of the repair, every result
+register and every change of ``mb_busy``, ``mb_done``, ``mb_pass`` and
+``irq``. It checks its own analyzer on every case against a brute-force search
+over every choice of up to two rows and two columns. The case writer
+``dv/model/mb_gen.py`` turns a JSON case in ``dv/tests/cases/mbist/`` into a
+timed script of APB transfers, functional accesses and reset pin changes, and
+files of the expected traces, pins and register reads.
+
+The testbench (``dv/mbist/``) replaces the macro model and the reduced build's
+storage array by storage models that inject the case's faults: stuck-at,
+transition, idempotent and state coupling, address decoder faults, stuck
+columns, dead rows, retention faults that only a pause finds, and faults in
+the spare columns 36 and 37. They share one body with the model's fault
+semantics. The case player drives the script and checks every access at the
+storage pins in its cycle, the pins on every cycle and every register read.
+The functional driver keeps its own scoreboard and checks every read two
+cycles later and ``fn_rdata`` at 0 in every other cycle. Directed tests
+compute their expectations from the specification's rules with a schedule of
+their own.
+
+``dv/mbist/run.sh`` builds both sizes and runs every directed test and case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - tests
+   * - modes and programs
+     - test, repair and verify runs, both orders, every background, pauses,
+       user tables of up to 16 entries and six-operation elements, March C−
+       on 2,048 words with its 6 + 10N schedule, one to NMEM memories
+   * - repair
+     - zero, one and two rows and columns and their mixes, unrepairable
+       memories, spare-column faults, streams that only one order repairs, a
+       live set extended by a later run, a fresh run, a repair loaded over APB
+       and verified
+   * - registers and errors
+     - ``reg_reset``, ``reg_refused``, ``err_w1c``, ``irq``, ``prog_errors``,
+       ``mb4_empty_fields``
+   * - functional traffic
+     - ``fn_unselected`` (traffic on unselected memories through a whole run),
+       ``fn_dropped``, ``mb4_unselected``
+   * - abort and resets
+     - ``abort_passes``, ``abort_edges``, ``preset_run``, ``rst_traffic``,
+       ``both_resets``, each reset alone in mid-run and in mid-traffic with an
+       access in the first cycle after it ends
+   * - review findings
+     - ``mb1_poweron``, ``mb1_restart``, ``mb1_auto_late``,
+       ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause``,
+       ``mb3_extend``, ``mb3_fresh``, ``mb3_cut``, ``mb5_preset`` and the
+       model cases of the same names
+
+The analyzer has a unit testbench (``dv/unit/mb_bira/``) at ADDR_W = 11 and 5.
+Its generator writes more than 12,000 fail streams a size on a fixed seed,
+among them words with two and three uncovered columns, stuck columns, dead
+rows, streams that only one of the six orders repairs, streams one spare short
+and live sets with spent spares, with idle cycles and non-raw words mixed in.
+The expected outcome and solution come from the model's analyzer and from a
+second analyzer written in the generator, and every stream is checked against
+the brute-force search (``dv/model/mb_search.py``). The testbench also checks
+that the hardware's solution covers every word and has the fewest spares of
+the six orders' results.
+
+The model's own tests (``dv/model/test_mbist.py``) check the March C− length,
+the background formulas, both address orders, the column shifter for all 742
+skip sets, the analyzer against the brute force on 4,000 random streams, each
+fault type and the abort rule.
+
+The testbench's cover module (``dv/mbist/gd_mb_tb_cover.sv``) has 46 cover
+points: each mode, order and direction, each background and all four
+together, the built-in and a user table, six-operation elements, pauses,
+fresh and power-on runs, an abort in the raw pass, the verify pass, a pause,
+the gap between passes and at the run's end, each reset in a run, a pause and
+traffic, both resets together, a dropped access, a program error, each
+outcome, a bad verdict, passed and failed runs, and every fault type seen
+failing.

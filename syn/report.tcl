@@ -26,7 +26,7 @@ puts "cells: $cells, of which macros: $macros, flops: [llength $flop_names]"
 # The run with SYNTH_HIERARCHICAL=1 keeps every module, so an instance name begins with its unit.
 # It reports only this split, because the totals and timing of record come from the flat run.
 proc unit_of {name} {
-  set path [split $name /]
+  set path [split [string map {"\\" ""} $name] /]
   expr {[llength $path] > 1 ? [lindex $path 0] : "top"}
 }
 
