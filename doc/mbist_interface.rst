@@ -475,7 +475,8 @@ transfer takes two cycles.
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
        flag, [6] the current or last run was the power-on run, [7] the run is
        in its verify pass (from cycle S + 2 of a verify run, and from cycle
-       E + 1 of the raw pass of a repair run, to the run's end E)
+       E + 1 of the raw pass of a repair run that goes on to its verify pass,
+       to the run's end E)
    * - 0x014
      - ``ERR``
      - W1C

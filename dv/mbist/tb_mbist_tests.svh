@@ -528,6 +528,50 @@
     apb.expect_reg(MB_REG_ERR, 32'h0, 1'b0, "ERR after the run");
   endtask
 
+  // DROP AND CLEAR AROUND THE EVENT
+  // A drop in cycle t reads 1 from t + 2, so its bit is set at the end of
+  // t + 1. A W1C in t + 1 meets the event and leaves the bit set, one in
+  // t + 2 clears it.
+  task automatic test_err_drop_clear();
+    int start;
+    int when;
+    directed_begin();
+    configure(MB_MODE_TEST, 1'b0, 1'b0, 1'b0, 4'h1, 1, pause_program(20));
+    start_planned(0, 1'b0, start);
+
+    // FIRST CYCLE THE BIT READS 1
+    at_cycle(start + 10);
+    when = cycle + 4;
+    fn.request(0, when, 1'b0, 2, '0, 1'b0);
+    apb.expect_at(when + 1, MB_REG_ERR, 32'h0, 1'b0, "ERR in t + 1 of a drop");
+    apb.expect_at(when + 3, MB_REG_ERR, 32'h0000_0100, 1'b0, "ERR in t + 3 of a drop");
+    apb.write(MB_REG_ERR, 32'h0000_0100, 1'b0, "W1C of bit 8");
+    apb.expect_reg(MB_REG_ERR, 32'h0, 1'b0, "ERR cleared after the first drop");
+
+    // CLEAR IN T + 1
+    if (clk !== 1'b0) @(negedge clk);
+    when = cycle + 4;
+    fn.request(0, when, 1'b1, 3, 36'h5_0505_0505, 1'b0);
+    apb.write_at(when + 1, MB_REG_ERR, 32'h0000_0100, 1'b0, "W1C in t + 1 of a drop");
+    apb.expect_reg(MB_REG_ERR, 32'h0000_0100, 1'b0, "ERR after a W1C in t + 1");
+    apb.write(MB_REG_ERR, 32'h0000_0100, 1'b0, "W1C of bit 8");
+    apb.expect_reg(MB_REG_ERR, 32'h0, 1'b0, "ERR cleared after the second drop");
+
+    // CLEAR IN T + 2
+    if (clk !== 1'b0) @(negedge clk);
+    when = cycle + 4;
+    fn.request(0, when, 1'b0, 4, '0, 1'b0);
+    apb.write_at(when + 2, MB_REG_ERR, 32'h0000_0100, 1'b0, "W1C in t + 2 of a drop");
+    apb.expect_reg(MB_REG_ERR, 32'h0, 1'b0, "ERR after a W1C in t + 2");
+    if (fn.dropped[0] != 3) fail($sformatf("%0d drops on memory 0, expected 3", fn.dropped[0]));
+    cover_hit(COVER_DROPPED);
+
+    if (clk !== 1'b0) @(negedge clk);
+    abort_planned(cycle + 3, "abort after the drops");
+    want_clean(plan_op_cut);
+    finish_run(1'b0, 1'b0, "run with three drops");
+  endtask
+
   // INTERRUPT
   task automatic test_irq();
     int start;
@@ -1272,6 +1316,7 @@
       "reg_reset": test_reg_reset();
       "reg_refused": test_reg_refused();
       "err_w1c": test_err_w1c();
+      "err_drop_clear": test_err_drop_clear();
       "irq": test_irq();
       "prog_errors": test_prog_errors();
       "fn_unselected": test_fn_unselected();
