@@ -39,7 +39,8 @@ module gd_mb_seq_chk #(
     input logic              seq_use_staged,
     input logic              seq_commit,
     input logic              entry_cycle,
-    input logic              pause_cycle
+    input logic              pause_cycle,
+    input logic [       2:0] op_last_num
 );
 
   `include "gd_mb_params.vh"
@@ -118,6 +119,19 @@ module gd_mb_seq_chk #(
       if (seq_run_end) ended_q <= 1'b1;
     end
   end
+
+  // RESET STATE
+  // The operation counters are loaded at every entry cycle, so a wrong reset value is seen only
+  // here: they must read as reset until the first start after the functional reset.
+  logic run_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_seen_q <= 1'b0;
+    else if (start_ok) run_seen_q <= 1'b1;
+  end
+
+  a_counters_reset :
+  assert property (!run_seen_q |-> seq_op_num == '0 && op_last_num == '0);
 
   // CURRENT ENTRY
   logic [TABLE_W-1:0] table_in_use;
@@ -456,5 +470,6 @@ bind gd_mb_seq gd_mb_seq_chk #(
     .seq_use_staged  (seq_use_staged),
     .seq_commit      (seq_commit),
     .entry_cycle     (state_q == S_ENTRY),
-    .pause_cycle     (state_q == S_PAUSE)
+    .pause_cycle     (state_q == S_PAUSE),
+    .op_last_num     (op_last_num_q)
 );
