@@ -546,11 +546,13 @@ CI run allows or needs the flow's PDK files.
    * - ``make synth``
      - synthesis and timing of the full build at 2.78 ns before placement,
        and a second, hierarchical synthesis that only counts cells and flops
-       per unit. ``make synth GD_TOP=gd_lbist`` does the same for the logic
-       BIST controller at M = 9
+       per unit. ``make synth GD_TOP=gd_lbist`` and ``make synth
+       GD_TOP=gd_mbist`` do the same for the logic BIST controller at M = 9
+       and the memory BIST at NMEM = 4, ADDR_W = 11
    * - ``make pnr``
      - the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, for
-       ``gd_codec`` at M = 4 and for ``gd_diag_decoder``, ``gd_dict_store``,
+       ``gd_codec`` at M = 4, ``gd_lbist`` at M = 9, and for
+       ``gd_diag_decoder``, ``gd_dict_store``,
        ``gd_index_dec``, ``gd_shift_seq`` and ``gd_bch_compactor`` at M = 9,
        two runs at a time, then ``syn/pnr_report.py``, which fails on an
        unrouted net, a router DRC violation, a negative setup or hold slack
@@ -595,18 +597,15 @@ CI run allows or needs the flow's PDK files.
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran the codec's ``make synth``,
-``make crosscheck`` and ``make synth GD_TOP=gd_lbist``, and each passed.
-``make gls`` passed on the same codec RTL. ``make pnr`` ran with the current
-SDC, and the runs of ``gd_shift_seq``, ``gd_diag_decoder``, ``gd_index_dec``,
-``gd_bch_compactor`` and ``gd_dict_store`` at M = 9 finished and passed. The
-flow of ``gd_dict_store`` stopped after detailed routing when its first
-``make pnr`` was stopped, and a second ``make pnr`` of that run finished it
-from the routed database. The run of ``gd_codec`` at M = 4 on the current RTL
-did not finish. Its detailed routing was killed when the host ran out of
-memory beside a CI run, and the resumed routing was stopped to free the host.
-Its README row is the earlier run on the RTL before the fail log's one-gate
-change, which passed. The controller has no layout or gate-level run.
+For this state of the design we ran ``make synth GD_TOP=gd_mbist``,
+``make gls`` (both netlists) and ``make lbist_long``, and each passed. ``make
+pnr`` ran ``gd_codec`` at M = 4 on the current RTL, which passed, and
+``gd_lbist`` at M = 9, whose detailed routing was stopped twice, so that run
+did not finish (see the README's known issues). The codec's ``make synth``
+and ``make crosscheck`` and the controller's ``make synth`` were not run
+again, because their RTL did not change. The earlier passing layouts of the
+codec's units stand, for the same reason. The memory BIST has no layout or
+gate-level run.
 
 Logic BIST controller
 ---------------------

@@ -15,9 +15,11 @@ a 64-bit MISR and compared with a golden signature per phase, from a program
 of phase records in one SRAM macro. `gd_chain_mux` gives the chains to one
 block or the other.
 
-This state is release 1.0 of the codec. The logic BIST controller is not
-released yet, because it has no layout or gate-level run. The known issues
-at the end list what a release leaves open.
+This state is release 1.0 of the codec. The logic BIST controller has passed
+its gate-level run and the long phase, but is not released, because its layout
+has not been routed to the end. The memory BIST is complete at the RTL and
+tested against its model, and is not released until its layout and gate-level
+runs. The known issues at the end list what each leaves open.
 
 The third block is the memory BIST and repair engine `gd_mbist` of the
 processor's line-buffer SRAMs. It contains the line buffers themselves, each a
@@ -238,7 +240,7 @@ not negative at either corner.
 | cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values (6 min 38 s) | `make gls` |
-| layout, `gd_codec` at `M = 4`, RTL before the fail log's one-gate change | 34,525 cells and one macro at 41.2% of 18,109 µm², every net routed, no DRC violation, setup slack +777 ps (WC) and +1,309 ps (BC), hold slack +58 ps (WC) and +23 ps (BC), 163.6 min of flow steps on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_codec:4`) |
+| layout, `gd_codec` at `M = 4` | 34,601 cells and one macro at 41.1% of 18,159 µm², every net routed, no DRC violation, setup slack +682 ps (WC) and +1,238 ps (BC), hold slack +50 ps (WC) and +16 ps (BC), 173.0 min of flow steps on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_codec:4`) |
 | layout, `gd_shift_seq` at `M = 9` | 26,890 cells at 43.5% of 8,642 µm², every net routed, no DRC violation, setup slack +1,265 ps (WC) and +1,530 ps (BC), hold slack +83 ps (WC) and +38 ps (BC), 111.0 min on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_shift_seq:9`) |
 | layout, `gd_diag_decoder` at `M = 9` | 7,256 cells at 41.6% of 2,643 µm², every net routed, no DRC violation, setup slack +1,291 ps (WC) and +1,507 ps (BC), hold slack +54 ps (WC) and +24 ps (BC), 96.8 min on two threads beside other runs | `make pnr` (`PNR_RUNS=gd_diag_decoder:9`) |
 | layout, `gd_index_dec` at `M = 9` | 6,119 cells at 44.8% of 1,539 µm², every net routed, no DRC violation, setup slack +665 ps (WC) and +1,200 ps (BC), hold slack +88 ps (WC) and +39 ps (BC), 63.3 min on two threads beside other runs | `make pnr` (`PNR_RUNS=gd_index_dec:9`) |
@@ -278,6 +280,10 @@ The logic BIST controller at `M = 9`:
 | masked tails, `M = 4` | two controllers whose tails differ only where the X-mask hides them give equal ports, results and signatures, proved bounded at depth 58 for one phase, and a compare after a masked difference reached | `make formal` (`gd_lbist_xmask.sby`) |
 | cells | 37,106 including one `fakeram7_256x256` macro, of which 5,379 flops | `make synth GD_TOP=gd_lbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,195 ps (port to port), +2,043 ps register to register, +2,106 ps into the chain inputs, +2,065 ps into the compactor and MISR | `make synth GD_TOP=gd_lbist` |
+| STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it and with a stuck acknowledge, at both sizes | `make test` (`status_walk`) |
+| phase of 2^24 patterns, `PATTERN` wrapping, `M = 4` | passes, 44 min 26 s wall time of which 40 min 27 s simulation, beside layout runs | `make lbist_long` |
+| gate-level, `M = 4` netlist | 7,306 cells with one macro. `m4_masks_cadence_3` (weights, a phase mask, masked cells and a failing compare) equal to the model's on every shift, request and end clock and in both signatures. From X, the control outputs known and idle on the 266 clocks after an 8-clock reset, 25 register reads equal to the reset values (2 min 27 s from an empty folder) | `make gls` |
+| layout at `M = 9`, whole | not finished: 37,067 cells and one macro at 43% of 19,818 µm² after global routing, worst setup slack +692 ps (WC) and hold slack +31 ps (BC) after global routing, no negative slack at either corner; detailed routing stopped twice (see the known issues) | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
 
 Its cells and flops per unit, from the hierarchical synthesis (41,286 cells
 in all):
@@ -292,17 +298,37 @@ in all):
 | `u_misr` | 2,177 | 286 |
 | `u_capture_hs`, reset synchronizers, top | 25 | 13 |
 
+The memory BIST at `NMEM = 4`, `ADDR_W = 11` unless a row names the reduced
+build:
+
+| result | figure | measured by |
+| --- | --- | --- |
+| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in every case at both builds | `make test` (`dv/mbist/run.sh`) |
+| March C−, one background, one pass, 2,048 words | 10 × 2,048 operations on consecutive clocks inside each element, one idle clock per entry, the run ending at S + 20,493 as the model gives | `make test` (`f_march_c_target`) |
+| functional port | read data two clocks after the request, one access per clock, with and without repair, and traffic on unselected memories undisturbed through whole runs | `make test` (`fn_unselected`, `r_traffic_unselected`, `mb5_preset`) |
+| redundancy analyzer | 12,012 fail streams per size at one word per clock, outcome and solution equal to the model's and to a second analyzer, repairable exactly when the brute-force search finds a repair | `make test` (`unit_mb_bira`) |
+| analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
+| cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
+| worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
+
+Its cells and flops per unit, from the hierarchical synthesis (42,045 cells
+in all), for one memory (the other three are within 1%):
+
+| unit | cells | flops |
+| --- | ---: | ---: |
+| `g_mem[0].u_bira` | 4,567 | 249 |
+| `g_mem[0].u_ram` | 2,894 | 346 |
+| `g_mem[0].u_collar` | 1,457 | 343 |
+| `g_mem[0].u_repair` | 464 | 70 |
+| `u_regs` | 3,000 | 325 |
+| `u_seq` | 1,423 | 99 |
+| `u_pattern` | 146 | 26 |
+| reset synchronizers, top | 12 | 9 |
+
 ## Known issues
 
 The codec:
 
-- `gd_codec` at `M = 4` has no layout of the current RTL. The run in the
-  results passed on the RTL before the one-gate change that keeps the fail
-  log closed until the register reset ends. The second attempt, on the
-  current RTL, was killed in detailed routing when the host ran out of memory
-  beside a CI run, and its resumed routing was stopped unfinished to free the
-  host. After these two attempts the miss is listed here with the earlier
-  run's figures.
 - The codec has no limit on the capture handshake. A failed clock controller
   that never acknowledges holds the sequencer, as the specification gives.
   The capture timeout error is set after the window, the stream backs up,
@@ -342,16 +368,19 @@ The codec:
 - CI aims at half an hour. The final `.ci/run` took 30 min 1 s on eight
   cores beside layout runs, and its time pinned to two cores has not been
   measured, because the earlier pinned runs were stopped beside layout runs.
-- The memory BIST and repair engine for the line-buffer SRAMs is not built
-  yet. It is a separate block and not part of the codec's release.
 
 The logic BIST controller, which is not released:
 
-- `gd_lbist` has no layout run and no gate-level run. `make synth
-  GD_TOP=gd_lbist` gives 37,106 cells, below the 40,000 up to which a block is
-  laid out whole, so it is to be laid out whole. Most of its cells are in the
-  cell mask decode (`u_xmask`, 10,836 cells) and the phase shifter (`u_prpg`,
-  11,036 cells).
+- `gd_lbist` has no finished layout. `make pnr PNR_RUNS=gd_lbist:9` placed
+  it, built its clock tree and routed it globally with no negative slack at
+  either corner (setup +692 ps at WC, hold +31 ps at BC), and was stopped
+  twice in detailed routing. The first run was stopped at 10% of the first
+  pass, after 20 minutes, so that the codec's layout beside it would not run
+  out of memory (the two routers needed about 21 GiB together). The second,
+  resumed from the global route, was stopped at 40% of its first pass so that
+  the CI run of this state could have a quiet host. After these two attempts
+  the miss is listed here with the global-route figures. The run needs the
+  host to itself for about two hours.
 - Its ownership proof is bounded at depth 60 at `M = 4`. The X-mask miter is
   bounded at depth 58 and covers one phase of one pattern with L = 2, with
   the chain count, the phase mask and two cell entries free. It has no
@@ -377,3 +406,31 @@ The logic BIST controller, which is not released:
   The cycle after the start's access phase and the first cycle of a pending
   abort cannot be read, and the sequencer checker's state assertions cover
   them. The state field is not walked around a register reset.
+
+The memory BIST and repair engine, which is not released:
+
+- It has no layout and no gate-level run. `make synth GD_TOP=gd_mbist` gives
+  37,429 cells with four macros, above the architecture's estimate of about
+  22,000 but below the 40,000 up to which a block is laid out whole, so it is
+  to be laid out whole. The six analyzers of each memory are the largest part
+  (about 4,600 cells a memory).
+- The proof that no functional write reaches a memory under test is made on
+  the collar, whose ownership input is `mb_busy[k]` at the top, not on the
+  whole block. The analyzer proof holds for the reduced build's eight rows.
+- The testbench replaces the reduced build's storage array (`gd_mb_array`)
+  by its own fault-injecting model, so that file is simulated only through
+  lint and elaboration and is excluded from coverage and from the mutant draw.
+- The model and the testbench share one written set of fault semantics, so
+  a reading of a fault type that both took from it is not checked twice.
+  Neither writer read the RTL.
+- The macros and spare rows are not reset, so the model refuses a case that
+  reads a spare word no access has written in the run.
+- A functional access dropped in a run's end cycle sets its error bit but does
+  not fail the run, as the specification gives, because the result is
+  recorded at the end of that cycle.
+- `mb_auto` is sampled as a synchronous input. A strap or an output of the
+  safety manager on `clk` needs no synchronizer; any other source does.
+- The analyzer's unit test keeps at least six cycles between the start of an
+  analysis and its first fail word, which is the closest the block can bring
+  them. A single run with no gap passed on 3,000 streams and is not in CI.
+- The tests run on one seed.
