@@ -510,9 +510,11 @@ coverage are used only by the mutant runs and by hand. Each model process
 gets a batch of cases, because galois compiles its decoder once per process.
 Verilator turns the testbench's initial block into one very large C++
 function, which is compiled without optimization, as are the controller
-testbench's largest generated files. Every mutant starts from the objects and
-vectors of its test on the unmutated copy, so only the C++ that the fault
-changes is recompiled, and its test stops at the first failure. The formal
+testbench's largest generated files. Every mutant of the codec and the
+controller starts from the objects and vectors of its test on the unmutated
+copy, so only the C++ that the fault changes is recompiled, and its test stops
+at the first failure. The memory BIST's scripts do not reuse a build, so each
+of its mutants builds its testbench and runs the whole reduced-build suite. The formal
 tasks run side by side, and ``.ci/run`` runs them beside the other targets.
 
 .. list-table::
@@ -521,7 +523,7 @@ tasks run side by side, and ``.ci/run`` runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 30 min 1 s (layout runs shared the host)
+     - 41 min 2 s with nothing else running
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)
