@@ -572,17 +572,21 @@ enable, the ``ERR`` bit or, for done, by the next start.
 Power-on run
 ------------
 
-A power-on flag in the register domain is 1 from the end of a register reset.
-It is cleared when the power-on run completes (end of cycle E) or when an abort
-is accepted while the power-on run is active. While the flag is set,
-``mb_auto`` is high, neither domain is in reset and no run is active, the block
-starts the power-on run in that cycle S. It is a fresh repair run of the
-built-in table with all four backgrounds, fast column order, on all ``NMEM``
-memories, and it ignores ``MODE`` and ``SELECT``. A ``CTRL`` start in the same
-cycle is refused with PSLVERR.
+A power-on flag is set by a reset of both domains together, the reset that
+clears the live repair sets, and reads 1 from the end of that reset. A reset
+of either domain alone keeps its value. It is cleared when the power-on run
+completes (end of cycle E) or when a ``CTRL`` abort is accepted while the
+power-on run is active. While the flag is set, ``mb_auto`` is high, neither
+domain is in reset and no run is active, the block starts the power-on run in
+that cycle S. It is a fresh repair run of the built-in table with all four
+backgrounds, fast column order, on all ``NMEM`` memories, and it ignores
+``MODE`` and ``SELECT``. A ``CTRL`` start in the same cycle is refused with
+PSLVERR.
 
-A functional reset alone therefore never starts a new power-on run, and one
-that cuts the power-on run short makes it start again when it ends.
+A reset of either domain alone therefore never starts a new power-on run once
+one has completed. One that cuts the power-on run short leaves the flag set, so
+the run starts again in the first cycle in which both domains are out of reset
+and no run is active, and then completes.
 
 Resets
 ------
@@ -599,25 +603,28 @@ compare pipelines, the analyzers and the memories' pipeline registers. A run
 ends at once: in the first cycle R of the reset every memory returns to
 functional mode (``mb_busy`` low) and no operation is issued. If a run was
 active in the register domain in cycle R, it reads done, aborted and not
-passed from cycle R + 1, and ``mb_done`` rises with ``mb_pass`` low. Fail words
-in the pipeline in cycle R are not counted. The live and staged sets, the
-results, the registers and ``ERR`` keep their values. Functional accesses in
-the reset are ignored, and an access in the first cycle after it is served.
-A start in the first cycle after it is accepted. A start whose cycle S + 1
-falls in the reset begins no run and clears no result, and the run reads done,
-aborted and not passed from cycle S + 2.
+passed from cycle R + 1, and ``mb_done`` rises with ``mb_pass`` low. Fail
+words in the pipeline in cycle R are not counted. The live and staged sets,
+the results, the registers, ``ERR`` and the power-on flag keep their values.
+Functional accesses in the reset are ignored, and an access in the first cycle
+after it is served. A start in the first cycle after it is accepted. A start
+whose cycle S + 1 falls in the reset begins no run and clears no result, and
+the run reads done, aborted and not passed from cycle S + 2.
 
 ``presetn`` alone returns the registers, ``ERR``, the results and the solution
-to their reset values and sets the power-on flag. A running test is aborted as
-by ``CTRL``, with cycle A the cycle before the first cycle of the reset. It
-writes no result, so the results read as never run until the next start. A
-transfer whose access phase finds the register domain in reset completes with
-PSLVERR, reads 0 and has no effect. Functional accesses of memories that are
-not under test continue through it, and every live set keeps its value.
+to their reset values. The power-on flag keeps its value. A running test is
+aborted as by ``CTRL``, with cycle A the cycle before the first cycle of the
+reset. It writes no result, so the results read as never run until the next
+start. A transfer whose access phase finds the register domain in reset
+completes with PSLVERR, reads 0 and has no effect. Functional accesses of
+memories that are not under test continue through it, and every live set keeps
+its value.
 
-The live repair sets are cleared only when ``rst_n`` and ``presetn`` are
-asserted together. Either reset alone leaves them, so the mapping under
-functional traffic never changes at a reset.
+The live repair sets are cleared, and the power-on flag is set, only when
+``rst_n`` and ``presetn`` are asserted together, that is, when both pins are
+low together for at least three cycles. Either reset alone leaves them, so the
+mapping under functional traffic never changes at a reset, and a completed
+power-on run is not repeated.
 
 Requests that meet
 ------------------

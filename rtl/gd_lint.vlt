@@ -36,11 +36,9 @@ lint_off -rule PINCONNECTEMPTY -file "*/gd_lbist.v" -match "*'rst_early_n'*"
 // Every unit includes the whole parameter file and uses a few of its constants.
 lint_off -rule UNUSEDPARAM -file "*/gd_mb_params.vh" -match "*"
 
-// The register map is word aligned and pprot is ignored. Every register-domain event of the
-// memory BIST is a flop of that domain, so nothing is gated one clock before the reset.
+// The register map is word aligned and pprot is ignored.
 lint_off -rule UNUSEDSIGNAL -file "*/gd_mb_regs.v" -match "*'paddr'[1:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*/gd_mb_regs.v" -match "*'pprot'*"
-lint_off -rule UNUSEDSIGNAL -file "*/gd_mb_regs.v" -match "*'rst_early_n'*"
 
-// The functional and live-set resets have no consumer that must be gated one clock early.
+// No reset of the memory BIST has a consumer that must be gated one clock early.
 lint_off -rule PINCONNECTEMPTY -file "*/gd_mbist.v" -match "*'rst_early_n'*"

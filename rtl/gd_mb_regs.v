@@ -4,9 +4,9 @@ module gd_mb_regs #(
     parameter integer ADDR_W = 11
 ) (
     input wire clk,
-    input wire rst_n,        // register domain
-    input wire rst_early_n,
-    input wire ctl_rst_n,    // functional domain
+    input wire rst_n,      // register domain
+    input wire ctl_rst_n,  // functional domain
+    input wire live_rst_n, // both domains together
 
     // APB4 SLAVE
     input  wire [11:0] paddr,
@@ -478,9 +478,10 @@ module gd_mb_regs #(
   end
 
   // POWER-ON FLAG
-  // Set by the register reset alone, so a functional reset never starts a second power-on run.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Set only by the reset of both domains that clears the live sets, so a reset of either domain
+  // alone never starts a second power-on run, and one that cuts the run short lets it start again.
+  always @(posedge clk or negedge live_rst_n) begin
+    if (!live_rst_n) begin
       power_on_q <= 1'b1;
     end else if (active_q && run_auto_q &&
                  ((seq_run_end && seq_run_complete) || abort_accept)) begin

@@ -43,7 +43,6 @@ module gd_mbist #(
   // RESETS
   wire ctl_rst_n;
   wire reg_rst_n;
-  wire reg_rst_early_n;
   wire live_rst_n;
   wire live_rst_in_n;
 
@@ -59,7 +58,7 @@ module gd_mbist #(
   gd_rst_sync u_reg_rst (
       .clk        (clk),
       .rst_in_n   (presetn),
-      .rst_early_n(reg_rst_early_n),
+      .rst_early_n(),
       .rst_out_n  (reg_rst_n)
   );
 
@@ -142,8 +141,8 @@ module gd_mbist #(
   ) u_regs (
       .clk             (clk),
       .rst_n           (reg_rst_n),
-      .rst_early_n     (reg_rst_early_n),
       .ctl_rst_n       (ctl_rst_n),
+      .live_rst_n      (live_rst_n),
       .paddr           (paddr),
       .psel            (psel),
       .penable         (penable),

@@ -7,6 +7,7 @@ module gd_mb_regs_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                ctl_rst_n,
+    input logic                live_rst_n,
     input logic [        11:0] paddr,
     input logic                psel,
     input logic                penable,
@@ -263,16 +264,15 @@ module gd_mb_regs_chk #(
   assert property (mb_done == done_q && mb_pass == (done_q && pass_q));
 
   // POWER-ON RUN
-  a_power_on_set_by_reset :
-  assert property ($past(rst_n) |-> !$rose(power_on_q));
+  // Only the reset of both domains sets the flag, and either reset alone keeps it.
+  a_power_on_set_by_both_resets :
+  assert property (disable iff (!live_rst_n) !$rose(power_on_q));
 
   a_power_on_cleared :
-  assert property ($past(
-      rst_n
-  ) && $fell(
+  assert property (disable iff (!live_rst_n) $fell(
       power_on_q
   ) |-> $past(
-      active_q && run_auto_q &&
+      rst_n && active_q && run_auto_q &&
       ((seq_run_end && seq_run_complete) || (write_done && at_ctrl && abort_bit && !start_bit))
   ));
 
@@ -326,6 +326,7 @@ bind gd_mb_regs gd_mb_regs_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .ctl_rst_n       (ctl_rst_n),
+    .live_rst_n      (live_rst_n),
     .paddr           (paddr),
     .psel            (psel),
     .penable         (penable),
