@@ -9,7 +9,6 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 seed=${SEED:-1}
 jobs_max=${MBIST_JOBS:-2}
-# MBIST_CASES names another folder of case files, such as a set of random cases.
 builds=${MBIST_BUILDS:-full reduced}
 patterns=("$@")
 
@@ -104,6 +103,7 @@ done
 cases_dir="$build/cases"
 rm -rf "$cases_dir"
 mkdir -p "$cases_dir"
+# MBIST_CASES names another folder of case files, such as a set of random cases.
 case_source=${MBIST_CASES:-$root/dv/tests/cases/mbist}
 case_files=("$case_source"/*.json)
 [ -e "${case_files[0]}" ] || case_files=()
