@@ -573,20 +573,29 @@ Power-on run
 ------------
 
 A power-on flag is set by a reset of both domains together, the reset that
-clears the live repair sets, and reads 1 from the end of that reset. A reset
-of either domain alone keeps its value. It is cleared when the power-on run
-completes (end of cycle E) or when a ``CTRL`` abort is accepted while the
-power-on run is active. While the flag is set, ``mb_auto`` is high, neither
-domain is in reset and no run is active, the block starts the power-on run in
-that cycle S. It is a fresh repair run of the built-in table with all four
-backgrounds, fast column order, on all ``NMEM`` memories, and it ignores
-``MODE`` and ``SELECT``. A ``CTRL`` start in the same cycle is refused with
-PSLVERR.
+clears the live repair sets, and reads 1 when the register domain leaves that
+reset. A reset of either domain alone keeps its value. It is cleared at the
+end of cycle E of a power-on run that completes, and at the end of cycle A of
+a ``CTRL`` abort accepted while the power-on run is active. While the flag is
+set, ``mb_auto`` is high, neither domain is in reset and no run is active, the
+block starts the power-on run in that cycle S. It is a fresh repair run of the
+built-in table with all four backgrounds, fast column order, on all ``NMEM``
+memories, and it ignores ``MODE`` and ``SELECT``. A ``CTRL`` start in the same
+cycle is refused with PSLVERR.
 
 A reset of either domain alone therefore never starts a new power-on run once
 one has completed. One that cuts the power-on run short leaves the flag set, so
 the run starts again in the first cycle in which both domains are out of reset
-and no run is active, and then completes.
+and no run is active, and then completes. Until then the pins show the cut run
+as the resets leave it: after a functional reset ``mb_done`` is high and
+``mb_pass`` low from cycle R + 1 to cycle S + 1 of the new run, and after a
+register reset both are low.
+
+``mb_auto`` is taken only in cycle S, so a fall during the power-on run does
+not end it. The flag stays set until a power-on run completes or is aborted,
+so with ``mb_auto`` low it waits, and a later rise of ``mb_auto`` starts the
+power-on run then. ``mb_auto`` is therefore a strap or an output that the
+safety manager sets only at boot.
 
 Resets
 ------
@@ -611,20 +620,26 @@ after it is served. A start in the first cycle after it is accepted. A start
 whose cycle S + 1 falls in the reset begins no run and clears no result, and
 the run reads done, aborted and not passed from cycle S + 2.
 
-``presetn`` alone returns the registers, ``ERR``, the results and the solution
-to their reset values. The power-on flag keeps its value. A running test is
-aborted as by ``CTRL``, with cycle A the cycle before the first cycle of the
-reset. It writes no result, so the results read as never run until the next
-start. A transfer whose access phase finds the register domain in reset
-completes with PSLVERR, reads 0 and has no effect. Functional accesses of
-memories that are not under test continue through it, and every live set keeps
-its value.
+``presetn`` alone returns the registers, ``ERR``, the results, the outcomes
+and the solution to their reset values. The power-on flag keeps its value. A
+running test is aborted as by ``CTRL``, with cycle A the cycle before the
+first cycle R of the reset, with one difference: a run whose end cycle E is R
+is cut as well, because its outcomes are reset before its staged sets would be
+written, so nothing is written to the live sets and the power-on flag stays
+set. A ``CTRL`` abort accepted while a run that a register reset aborted still
+drains has no further effect, and the power-on flag stays set. A start whose
+cycle S + 1 falls in the register reset begins no run. The reset writes no
+result, so the results read as never run until the next start. A transfer
+whose access phase finds the register domain in reset completes with PSLVERR,
+reads 0 and has no effect. Functional accesses of memories that are not under
+test continue through it, and every live set keeps its value.
 
 The live repair sets are cleared, and the power-on flag is set, only when
 ``rst_n`` and ``presetn`` are asserted together, that is, when both pins are
-low together for at least three cycles. Either reset alone leaves them, so the
-mapping under functional traffic never changes at a reset, and a completed
-power-on run is not repeated.
+low at one rising edge of ``clk``. An overlap of a single cycle is enough, so
+two resets of one domain each that meet count as a reset of both. Either reset
+alone leaves them, so the mapping under functional traffic never changes at a
+reset, and a completed power-on run is not repeated.
 
 Requests that meet
 ------------------
