@@ -170,9 +170,11 @@ crosscheck:
 lbist_long:
 	bash dv/lbist/long.sh
 
-# GATE-LEVEL CHECK OF THE M = 4 NETLISTS
+# GATE-LEVEL CHECK OF THE NETLISTS
 # Not in CI. The codec and the logic BIST controller are synthesized at M = 4 into build/gls/flow
-# and build/gls/lbist_flow, each again only when a file of its list or the flow config is newer.
-# The bound checkers and cover points read RTL internals and are left out.
+# and build/gls/lbist_flow, and the memory BIST at NMEM = 2, ADDR_W = 5 into build/gls/mbist_flow
+# with its flop arrays left as black boxes for the testbench's storage models. Each is synthesized
+# again only when a file of its list or the flow config is newer. The bound checkers and the cover
+# points that read RTL internals are left out.
 gls:
 	FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) bash dv/gls/run.sh
