@@ -552,12 +552,12 @@ class Memory:
         self.trace.append((cycle, 0, address, 0))
         return self.storage.read(cycle, address) & PHYS_MASK
 
-    def repaired(self, cycle, write, address, repair, data=0):
+    def repaired(self, cycle, write, address, repair, data=0, loose=False):
         skip = repair.skip()
         slot = repair.row_entry(address >> 2)
         if write:
             word = shift_word(data & DATA_MASK, skip)
-            self.trace.append((cycle, 1, address, word))
+            self.trace.append((cycle, 1, address, word, False, loose))
             self.storage.write(cycle, address, word)
             if slot is not None:
                 self.spare[slot][address & 3] = data & DATA_MASK
@@ -634,6 +634,7 @@ class Run:
     counted_before: int = None  # fail words taken at the end of a cycle below this count
     reset_cut: int = None  # first cycle of a functional reset
     register_cut: bool = False
+    register_first: int = None  # first cycle of a register reset alone that cut the run
     stage_limit: int = None  # last cycle in which the raw pass may still end and stage
     ops: int = 0
     results: dict = field(default_factory=dict)
@@ -657,7 +658,7 @@ class Block:
         self.live = [RepairSet() for _ in range(nmem)]
         self.staged = [None] * nmem
         self.reset_registers()
-        self.power_on_flag = True
+        self.power_on_flag = True  # case cycle 0 follows the power-up reset of both domains
         self.auto = 0
         self.runs = []
         self.run = None
@@ -666,6 +667,7 @@ class Block:
         self.cuts = []  # (cycle, kind) of aborts and resets the case has placed
         self.fn_reset = []  # (first, last) cycles in reset
         self.reg_reset = []
+        self.pulses = []  # (first, last, functional, register) in reset
         self.pin_events = {}
         self.irq_values = [(0, 0)]
 
@@ -868,9 +870,10 @@ class Block:
 
     # RUNS
     def power_on_due(self, cycle):
+        # A run that has ended is held until its finish event in E + 1, which tries again, so a
+        # reset's release in that cycle cannot start a second run.
         return (self.power_on_flag and self.auto == 1 and not self.in_fn_reset(cycle)
-                and not self.in_reg_reset(cycle) and not self.active(cycle)
-                and not (self.run is not None and self.run.start == cycle))
+                and not self.in_reg_reset(cycle) and self.run is None)
 
     def try_power_on(self, cycle):
         if self.power_on_due(cycle):
@@ -925,6 +928,9 @@ class Block:
         for cycle, kind in sorted(self.cuts):
             if kind in ("abort", "reg"):
                 abort = cycle if kind == "abort" else cycle - 1
+                if kind == "reg" and abort == run.start:
+                    raise ModelError(f"register reset from S + 1 of the run started in {run.start}, "
+                                     f"the spec gives no rule")
                 if run.start + 1 <= abort and abort + 1 < run.natural_end:
                     run.stop = abort + 2
                     # A raw pass ending after A + 1 is taken as cut, so nothing is staged. The
@@ -933,6 +939,8 @@ class Block:
                     run.end = run.busy_last = abort + ABORT_END
                     run.aborted = True
                     run.register_cut = kind == "reg"
+                    if run.register_cut:
+                        run.register_first = cycle
                     return
             elif run.start + 1 <= cycle <= run.natural_end:
                 run.reset_cut = run.stop = run.counted_before = cycle
@@ -996,6 +1004,9 @@ class Block:
         self.staged[k] = solution if outcome in (OUT_NO_FAIL, OUT_REPAIRED) else live.copy()
 
     def run_pass(self, run, memory, result, ops, verify, through):
+        # Writes still in flight when a register reset alone begins may go through the reset
+        # solution, so their data is marked as either in the trace.
+        loose_from = run.register_first if verify and run.register_first is not None else None
         width = DATA_W if verify else PHYS_W
         result.compared = False
         result.clean = True
@@ -1011,7 +1022,8 @@ class Block:
                 expected = cache[key] = background_word(op.background, row, width, op.invert)
             if op.write:
                 if verify:
-                    memory.repaired(pin_cycle, True, op.address, through, expected)
+                    loose = loose_from is not None and pin_cycle >= loose_from
+                    memory.repaired(pin_cycle, True, op.address, through, expected, loose)
                 else:
                     memory.raw(pin_cycle, True, op.address, expected)
                 continue
@@ -1069,6 +1081,16 @@ class Block:
         # Pins change right after the edge that begins cycle fall, so the logic is in reset from
         # fall + 3 to the cycle before release + 3.
         first, last = fall + RESET_LAG, fall + length + RESET_LAG - 1
+        if length < RESET_LAG:
+            raise ModelError(f"reset pulse of {length} cycles at {fall}, the minimum is {RESET_LAG}")
+        # Separate rst_n and presetn pulses that meet would form a reset of both domains only
+        # when they overlap by three cycles, so the cases write such a reset as pin both.
+        for other_first, other_last, other_functional, other_register in self.pulses:
+            crossed = (functional and not register and other_register and not other_functional
+                       or register and not functional and other_functional and not other_register)
+            if crossed and first <= other_last + 1 and other_first <= last + 1:
+                raise ModelError(f"rst_n and presetn pulses meet at {first}, write them as pin both")
+        self.pulses.append((first, last, functional, register))
         if functional:
             self.fn_reset.append((first, last))
             self.cuts.append((first, "both" if register else "fn"))
@@ -1080,16 +1102,16 @@ class Block:
             self.pin(first, "done", 0)
             self.pin(first, "pass", 0)
         if functional and register:
-            self.schedule(first, self.clear_live)
+            self.schedule(first, self.both_reset)
         self.schedule(last + 1, lambda: self.try_power_on(last + 1), "power_on")
 
     def register_reset(self, cycle):
         self.reset_registers()
-        self.power_on_flag = True
         self.record_irq(cycle)
 
-    def clear_live(self):
+    def both_reset(self):
         self.live = [RepairSet() for _ in range(self.nmem)]
+        self.power_on_flag = True
 
     # OUTPUT PINS
     def pin_lines(self, last_cycle):
@@ -1196,6 +1218,9 @@ class Case:
         self.last_apb = -8
         self.end = 0
         self.reset_free = 0
+        self.written = {}  # (memory, address): (cycle, data) of the last functional write
+        self.reads_intact = 0
+        self.reads_changed = []
 
     def check_fault(self, fault):
         addresses = [fault.a] if fault.kind != "dead_row" else [4 * fault.a]
@@ -1226,8 +1251,24 @@ class Case:
         value = self.block.fn_access(cycle, memory, write, address, data)
         if write:
             self.script.append((cycle, 3, memory, address, data & DATA_MASK, 0))
+            self.written[(memory, address)] = (cycle, data & DATA_MASK)
         else:
             self.script.append((cycle, 4, memory, address, value, 0))
+            self.compare_read(cycle, memory, address, value)
+
+    def compare_read(self, cycle, memory, address, value):
+        """Keeps whether a read returns the word the case last wrote there."""
+        if (memory, address) not in self.written:
+            return
+        when, data = self.written[(memory, address)]
+        # A run that ended in between has overwritten the word, while a read in a run is dropped.
+        if any(when < run.start and run.end < cycle and run.config.select >> memory & 1
+               for run in self.block.runs):
+            return
+        if value == data:
+            self.reads_intact += 1
+        else:
+            self.reads_changed.append((cycle, memory, address, value, data))
 
     def set_auto(self, cycle, level):
         self.block.advance(cycle)
@@ -1285,7 +1326,7 @@ class Case:
         if "abort" in step:
             access = start + step["abort"]
             self.block.cuts.append((access, "abort"))
-            actions.append((access, PRIORITY_APB, lambda: self.apb_write(access, REG_CTRL, 2)))
+            actions.append((access, PRIORITY_APB, lambda a=access: self.apb_write(a, REG_CTRL, 2)))
         resets = step.get("reset", [])
         for reset in resets if isinstance(resets, list) else [resets]:
             fall = start + reset.get("at", 0)
@@ -1343,12 +1384,15 @@ class Case:
         self.now += 2
 
     def step_reset(self, step):
-        self.timed(self.now, {"do": "reset", "reset": step}, [])
+        self.timed(self.now, {"do": "reset", "reset": step, "reads": step.get("reads", [])}, [])
 
     def step_traffic(self, step):
-        timed = {"do": "traffic", "traffic": [step]}
-        if "reset" in step:
-            timed["reset"] = step["reset"]
+        # A step of one memory uses "reads" as a traffic option, a step with a list of memories
+        # uses it for register reads as the run steps do.
+        timed = {"do": "traffic", "traffic": step.get("traffic", [step])}
+        for key in ("reset", "reads") if "traffic" in step else ("reset",):
+            if key in step:
+                timed[key] = step[key]
         self.timed(self.now, timed, [])
 
     def step_read_results(self, step):
@@ -1416,6 +1460,21 @@ class Case:
                 problems.append(f"run {number} expected, {len(runs)} ran")
                 continue
             problems += self.check_run(number, runs[number], wanted)
+        if "run_count" in expected and len(runs) != expected["run_count"]:
+            problems.append(f"{len(runs)} runs, expected {expected['run_count']}")
+        if "power_on_flag" in expected and self.block.power_on_flag != expected["power_on_flag"]:
+            problems.append(f"power-on flag {int(self.block.power_on_flag)} at the end")
+        for memory, spec in expected.get("live", {}).items():
+            seen = self.block.live[int(memory)]
+            if not self.same_set(seen, spec):
+                problems.append(f"memory {memory}: live rows {seen.valid_rows()} cols {seen.valid_cols()} "
+                                f"at the end, expected {spec}")
+        if expected.get("intact"):
+            if not self.reads_intact:
+                problems.append("no functional read of a written word")
+            for cycle, memory, address, value, data in self.reads_changed[:4]:
+                problems.append(f"memory {memory}: read of {address} in cycle {cycle} returns {value:09x}, "
+                                f"written {data:09x}")
         if "err" in expected and self.block.err != expected["err"]:
             problems.append(f"ERR {self.block.err:x}, expected {expected['err']:x}")
         if check_pause and expected.get("needs_pause"):
@@ -1441,13 +1500,19 @@ class Case:
                     value = OUTCOME_NAMES[value]
                 if seen != value:
                     problems.append(f"run {number} memory {memory}: {key} {seen}, expected {value}")
+        if "power_on" in wanted and run.config.power_on != wanted["power_on"]:
+            problems.append(f"run {number}: power-on {run.config.power_on}, expected {wanted['power_on']}")
         for memory, spec in wanted.get("live", {}).items():
             seen = run.live_after[int(memory)]
-            if sorted(seen.valid_rows()) != sorted(spec.get("rows", [])) or \
-                    sorted(seen.valid_cols()) != sorted(spec.get("cols", [])):
+            if not self.same_set(seen, spec):
                 problems.append(f"run {number} memory {memory}: live rows {seen.valid_rows()} cols "
                                 f"{seen.valid_cols()}, expected {spec}")
         return problems
+
+    @staticmethod
+    def same_set(repair, spec):
+        return (sorted(repair.valid_rows()) == sorted(spec.get("rows", []))
+                and sorted(repair.valid_cols()) == sorted(spec.get("cols", [])))
 
     def summary(self):
         parts = []

@@ -398,3 +398,164 @@ def test_case_files_reduced():
         assert case.verify() == [], data["name"]
         checked += 1
     assert checked > 0
+
+
+# POWER-ON FLAG
+POWER_FAULTS = {"0": [{"kind": "stuck_column", "b": 14, "v": 1}], "1": [{"kind": "dead_row", "r": 2}]}
+BOTH_AT_0 = {"pin": "both", "at": 0, "cycles": 4}
+FLAG = 1 << 5
+
+
+def status_reads(case):
+    """STATUS reads of a case by access cycle, as (value, pslverr)."""
+    return {line[0] + 1: (line[4], line[5] >> 32) for line in case.script
+            if line[1] == 2 and line[3] == mbist.REG_STATUS}
+
+
+def test_flag_set_at_power_up_and_kept_by_either_reset():
+    steps = [{"do": "read", "reg": "STATUS"},
+             {"do": "reset", "pin": "presetn", "cycles": 4, "reads": [{"at": 2, "reg": "STATUS"},
+                                                                     {"at": 8, "reg": "STATUS"}]},
+             {"do": "reset", "pin": "rst_n", "cycles": 4, "reads": [{"at": 8, "reg": "STATUS"}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    reads = status_reads(case)
+    assert not case.block.runs and case.block.power_on_flag
+    assert [value for value, error in reads.values() if not error] == [FLAG] * 4
+
+
+def test_register_reset_after_power_on_run_starts_nothing():
+    steps = [{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0},
+             {"do": "reset", "pin": "presetn", "cycles": 6, "reads": [{"at": 12, "reg": "STATUS"}]},
+             {"do": "auto", "level": 0}, {"do": "auto", "level": 1},
+             {"do": "wait", "cycles": 100}, {"do": "read", "reg": "STATUS"}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and case.block.runs[0].passed
+    assert not case.block.power_on_flag
+    assert case.block.live[0].valid_cols() == [14] and case.block.live[1].valid_rows() == [2]
+    after = [value for cycle, (value, error) in status_reads(case).items() if cycle > case.block.runs[0].end]
+    assert after[0] & FLAG == 0 and after[0] & 0x4E == 0x4E
+    assert after[-2:] == [0, 0]
+
+
+def test_reset_of_both_domains_sets_flag_and_clears_live():
+    steps = [{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0},
+             {"do": "reset", "pin": "both", "cycles": 5,
+              "reads": [{"at": 2, "reg": "STATUS"}, {"at": 9, "reg": "STATUS"},
+                        {"at": 11, "reg": "MEM_REPAIR_COLS", "memory": 0}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    first, second = case.block.runs
+    assert first.passed and second.passed and second.config.power_on
+    fall = case.block.reg_reset[-1][0] - mbist.RESET_LAG
+    assert second.start == fall + 5 + mbist.RESET_LAG
+    reads = status_reads(case)
+    assert reads[fall + 2] == (0x4E, 0)
+    assert reads[fall + 9] == (FLAG | 0x43, 0)
+    cols = [line[4] for line in case.script if line[1] == 2 and line[0] + 1 == fall + 11]
+    assert cols == [0]
+
+
+@pytest.mark.parametrize("length", [3, 4, 6, 7, 8, 30])
+def test_register_reset_cuts_power_on_run_and_it_starts_again(length):
+    at = 608
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "presetn", "at": at, "cycles": length}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    first = 1 + at + mbist.RESET_LAG
+    assert cut.config.power_on and cut.aborted and not cut.completed
+    assert cut.end == first - 1 + mbist.ABORT_END
+    assert again.config.power_on and again.passed
+    assert again.start == max(cut.end + 1, first + length)
+    assert not case.block.power_on_flag
+
+
+def test_functional_reset_cuts_power_on_run_and_it_starts_again():
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "rst_n", "at": 1500, "cycles": 5}]},
+             {"do": "reset", "pin": "rst_n", "cycles": 4}, {"do": "wait", "cycles": 100}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    assert cut.aborted and cut.end == 1 + 1500 + mbist.RESET_LAG
+    assert again.passed and again.start == cut.end + 5
+
+
+def test_abort_clears_flag_from_the_next_cycle():
+    steps = [{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0, "abort": 400,
+              "reads": [{"at": 398, "reg": "STATUS"}, {"at": 402, "reg": "STATUS"}]},
+             {"do": "reset", "pin": "presetn", "cycles": 5, "reads": [{"at": 10, "reg": "STATUS"}]},
+             {"do": "wait", "cycles": 200}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and case.block.runs[0].aborted
+    reads = status_reads(case)
+    assert reads[1 + 398][0] & FLAG and not reads[1 + 402][0] & FLAG
+    assert not case.block.power_on_flag
+
+
+def test_abort_of_another_run_keeps_flag():
+    steps = [{"do": "run", "mode": "test", "select": [0], "abort": 100}, {"do": "auto", "level": 1}]
+    case = run_case(steps)
+    first, second = case.block.runs
+    assert first.aborted and not first.config.power_on
+    assert second.config.power_on and second.passed
+
+
+def test_crossed_reset_pulses_refused():
+    steps = [{"do": "reset", "pin": "rst_n", "cycles": 6},
+             {"do": "reset", "pin": "presetn", "at": -4, "cycles": 6}]
+    with pytest.raises(ModelError):
+        run_case(steps)
+    with pytest.raises(ModelError):
+        run_case([{"do": "reset", "pin": "presetn", "cycles": 2}])
+
+
+def keep_story():
+    with open(os.path.join(CASES, "mb6_preset_keep.json")) as handle:
+        return json.load(handle)
+
+
+def test_keep_story_expects_no_run_after_the_register_reset():
+    case = mbist.Case(keep_story()).play()
+    assert case.verify() == []
+    assert len(case.block.runs) == 2 and case.reads_intact > 0
+    busy = [line for line in case.block.pin_lines(case.end) if line[1]]
+    assert all(line[0] <= case.block.runs[-1].end for line in busy)
+
+
+def test_keep_story_retention_needs_the_pause():
+    short = mbist.Case(keep_story(), shorten_pauses=True).play()
+    assert short.block.runs[1].results[0].solution.valid_rows() == []
+
+
+def test_keep_story_fails_under_the_old_rule(monkeypatch):
+    reset = mbist.Block.register_reset
+
+    def old_rule(block, cycle):
+        reset(block, cycle)
+        block.power_on_flag = True
+
+    monkeypatch.setattr(mbist.Block, "register_reset", old_rule)
+    case = mbist.Case(keep_story()).play()
+    problems = case.verify()
+    assert any("runs, expected 2" in problem for problem in problems)
+    assert any("returns 000000000" in problem for problem in problems)
+
+
+def test_register_reset_from_the_cycle_after_a_start_refused():
+    with pytest.raises(ModelError):
+        run_case([{"do": "run", "mode": "test", "select": [0],
+                   "reset": {"pin": "presetn", "at": -2, "cycles": 4}}])
+    case = run_case([{"do": "run", "mode": "test", "select": [0],
+                      "reset": {"pin": "presetn", "at": -1, "cycles": 4}}])
+    assert case.block.runs[0].aborted
+
+
+@pytest.mark.parametrize("at, loose", [(608, 0), (1500, 2)])
+def test_writes_in_flight_at_a_register_reset_are_marked(at, loose):
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "presetn", "at": at, "cycles": 40}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    first = 1 + at + mbist.RESET_LAG
+    for memory in case.block.memories:
+        marked = [access for access in memory.trace if len(access) > 5 and access[5]]
+        assert len(marked) == loose
+        assert all(access[1] == 1 and first <= access[0] <= first + 2 for access in marked)
