@@ -5,3 +5,4 @@ dv/sva/gd_mb_repair_chk.sv
 dv/sva/gd_mb_pattern_chk.sv
 dv/sva/gd_mb_seq_chk.sv
 dv/sva/gd_mb_regs_chk.sv
+dv/sva/gd_mbist_chk.sv
