@@ -120,6 +120,14 @@ package gd_mb_tb_pkg;
   bit mapped;
   int fired[MEM_MAX][FAULT_KINDS];  // reads that a fault changed
 
+  // A trace write whose data the spec leaves open stores the model's data in
+  // place of the data at the pins, so that later reads see what the model
+  // predicts from the word.
+  bit store_model[MEM_MAX];
+  int store_model_cycle[MEM_MAX];
+  int store_model_address[MEM_MAX];
+  macro_word_t store_model_data[MEM_MAX];
+
   function automatic int register_storage(input string path, input int words);
     storage_paths.push_back(path);
     storage_words.push_back(words);
@@ -160,7 +168,10 @@ package gd_mb_tb_pkg;
   endfunction
 
   function automatic void clear_log();
-    for (int k = 0; k < MEM_MAX; k++) pin_log[k].delete();
+    for (int k = 0; k < MEM_MAX; k++) begin
+      pin_log[k].delete();
+      store_model[k] = 1'b0;
+    end
   endfunction
 
   function automatic int decoded(input int k, input int address);
@@ -254,7 +265,9 @@ package gd_mb_tb_pkg;
     pin_log[k].push_back(entry);
     physical = decoded(k, address);
     if (write) begin
-      write_word(k, physical, data);
+      if (store_model[k] && store_model_cycle[k] == cycle && store_model_address[k] == address)
+        write_word(k, physical, store_model_data[k]);
+      else write_word(k, physical, data);
       return '0;
     end
     return read_word(k, physical);

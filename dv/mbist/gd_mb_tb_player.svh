@@ -162,6 +162,7 @@
   function automatic void trace_advance(input int k);
     int code;
     trace_have[k] = 1'b0;
+    store_model[k] = 1'b0;
     if (trace_read[k] >= trace_total[k]) return;
     code = $fscanf(trace_handle[k], "%h\n", trace_line[k]);
     if (code != 1) begin
@@ -171,6 +172,10 @@
     end
     trace_read[k]++;
     trace_have[k] = 1'b1;
+    store_model[k] = trace_line[k][61] && trace_line[k][56];
+    store_model_cycle[k] = case_base + int'(trace_line[k][95:64]);
+    store_model_address[k] = int'(trace_line[k][50:40]);
+    store_model_data[k] = trace_line[k][38:0];
   endfunction
 
   function automatic expected_access_t trace_access(input int k, input int t);
@@ -189,6 +194,7 @@
     if (!trace_have[k] || when != t) return wanted;
     wanted.valid = 1'b1;
     wanted.optional = trace_line[k][60];
+    wanted.data_known = !trace_line[k][61];
     wanted.write = trace_line[k][56];
     wanted.address = int'(trace_line[k][50:40]);
     wanted.data = trace_line[k][38:0];
@@ -367,6 +373,9 @@
       int abort;
       int expected_end;
       int raw_end;
+      int preset;
+      int cut;
+      bit functional_reset;
       start = int'(case_runs[r][255:224]);
       finish = int'(case_runs[r][223:192]);
       flags = case_runs[r][191:160];
@@ -396,6 +405,20 @@
             abort < 0)
           abort = script_lines[i].cycle + 1;
 
+      // A register reset alone whose first cycle R falls in the run acts as an
+      // abort in R - 1, and also cuts a run whose end cycle is R.
+      preset = -1;
+      functional_reset = 1'b0;
+      foreach (script_lines[i])
+        if (!script_lines[i].value_a[0] && script_lines[i].cycle + RST_STAGES > start &&
+            script_lines[i].cycle + RST_STAGES <= finish + 1) begin
+          if (script_lines[i].kind == SCRIPT_RST) functional_reset = 1'b1;
+          if (script_lines[i].kind == SCRIPT_PRESET && preset < 0)
+            preset = script_lines[i].cycle + RST_STAGES;
+        end
+      if (functional_reset) preset = -1;
+      if (preset >= 0 && preset - 1 < start + 1) preset = -1;
+
       if (!plan_program(flags[4], entries, flags[11:8])) begin
         fail($sformatf("runs.hex run %0d: the program in use is a program error", r));
         continue;
@@ -416,9 +439,16 @@
       if (flags[17] && int'(case_runs[r][63:32]) != plan_operations(flags[1:0] == MB_MODE_REPAIR))
         fail($sformatf("runs.hex run %0d: %0d operations, the program gives %0d", r,
                        case_runs[r][63:32], plan_operations(flags[1:0] == MB_MODE_REPAIR)));
-      if (abort >= 0 && expected_end > abort + 1 && (finish != abort + 7 || !flags[18]))
+      if (preset >= 0 && preset == expected_end && (finish != expected_end || flags[17]))
+        fail($sformatf("runs.hex run %0d: register reset in its end cycle %0d, run ends in %0d %s", r,
+                       preset, finish, flags[17] ? "completed" : "cut"));
+      cut = abort;
+      if (preset >= 0 && (abort < 0 || preset - 1 < abort)) cut = preset - 1;
+      if (cut >= 0 && expected_end > cut + 1 && (finish != cut + 7 || !flags[18]))
         fail($sformatf("runs.hex run %0d: abort in case cycle %0d, run ends in %0d, expected %0d", r,
-                       abort, finish, abort + 7));
+                       cut, finish, cut + 7));
+      if (preset == expected_end + 1 && !flags[17])
+        fail($sformatf("runs.hex run %0d: register reset from E + 1 cuts the run", r));
       cover_run(flags, start, finish, abort, raw_end);
     end
   endfunction

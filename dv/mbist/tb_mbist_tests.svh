@@ -1120,7 +1120,7 @@
   endtask
 
   // mb_auto rises later, in the cycle of a software start, and an abort
-  // clears the power-on flag.
+  // clears the power-on flag. Only a reset of both domains sets it again.
   task automatic test_mb1_auto_late();
     int start;
     int when;
@@ -1142,16 +1142,34 @@
     idle_cycles(200);
     expect_status(ST_STARTED | ST_DONE | ST_ABORTED, "after a functional reset");
 
-    // A register reset sets the flag again, and mb_auto is still high.
+    // REGISTER RESET ALONE
+    // The flag stays clear, so no run starts although mb_auto is high.
     if (clk !== 1'b0) @(negedge clk);
     when = cycle + 3;
     monitor.start(8'h0, 1'b1, 1'b0);
     monitor.expect_change(when + RST_STAGES, 8'h0, 1'b0, 1'b0);
     pulse_pin(1, when, 4);
+    auto_last = 1'b0;
+    idle_cycles(200);
+    expect_status(32'h0, "after a register reset alone");
+
+    // BOTH RESETS
+    // Both pins low together set the flag, and the power-on run starts in
+    // the first cycle in which both domains are out of reset.
+    if (clk !== 1'b0) @(negedge clk);
+    when = cycle + 3;
+    fork
+      pulse_pin(0, when, 4);
+      pulse_pin(1, when, 4);
+    join
+    live_clear();
+    forget_all();
     power_on_flag = 1'b1;
+    auto_last = 1'b1;
     plan_power_on(when + 4 + RST_STAGES);
     at_cycle(plan_start + 4);
-    expect_status(ST_BUSY | ST_STARTED, "power-on run after a register reset");
+    expect_status(ST_BUSY | ST_STARTED, "power-on run after both resets");
+    expect_live("power-on run after both resets");
     abort_planned(quarter(0, 1), "second abort of the power-on run");
     skip_to(plan_end + 2);
     power_on_flag = 1'b0;

@@ -560,8 +560,10 @@ class Memory:
             self.trace.append((cycle, 1, address, word, False, loose))
             self.storage.write(cycle, address, word)
             if slot is not None:
+                # The design may write through the reset solution and leave the spare word as it
+                # was, so a later read of it has no defined value.
                 self.spare[slot][address & 3] = data & DATA_MASK
-                self.spare_written[slot][address & 3] = True
+                self.spare_written[slot][address & 3] = not loose
             return None
         # The spec leaves open whether a spare-row hit also reads the storage. The read is listed
         # and marked optional, so either design passes the trace check.
@@ -570,7 +572,7 @@ class Memory:
         if slot is None:
             return unshift_word(word, skip)
         if not self.spare_written[slot][address & 3]:
-            raise ModelError(f"read of spare row {slot} word {address & 3} in cycle {cycle} before any write")
+            raise ModelError(f"read of spare row {slot} word {address & 3} in cycle {cycle} with no defined value")
         return self.spare[slot][address & 3]
 
 
@@ -668,6 +670,7 @@ class Block:
         self.fn_reset = []  # (first, last) cycles in reset
         self.reg_reset = []
         self.pulses = []  # (first, last, functional, register) in reset
+        self.lost_starts = []  # starts whose S + 1 fell in a register reset alone
         self.pin_events = {}
         self.irq_values = [(0, 0)]
 
@@ -837,7 +840,7 @@ class Block:
             verify = cycle >= run.start + 2
         elif active and run.config.mode == MODE_REPAIR:
             verify = cycle > run.raw_end
-            if run.aborted and run.reset_cut is None:
+            if run.aborted and run.reset_cut is None and run.stop is not None:
                 verify = verify and run.raw_end < run.stop - 1
         if active and run.reset_cut is not None and cycle >= run.reset_cut:
             verify = False
@@ -850,6 +853,8 @@ class Block:
                 | int(drop and self.irq_en >> 2 & 1 == 1) << 2)
 
     def set_err(self, bit, cycle):
+        if self.in_reg_reset(cycle):
+            return
         self.err |= 1 << bit
         self.record_irq(cycle)
 
@@ -894,6 +899,11 @@ class Block:
         self.begin(cycle, config)
 
     def begin(self, start, config):
+        # A register reset alone from S + 1 takes the start with it. The power-on flag is kept, so
+        # the power-on start is taken again after the reset.
+        if self.in_reg_reset(start + 1) and not self.in_fn_reset(start + 1):
+            self.lost_starts.append(start)
+            return
         run = Run(config, start)
         run.entries = program_entries(config.table)
         run.length = pass_length(run.entries, config.backgrounds, self.n)
@@ -926,11 +936,13 @@ class Block:
     def place_cut(self, run):
         """Applies the first abort or reset the case has placed inside the run."""
         for cycle, kind in sorted(self.cuts):
+            if kind == "reg" and cycle == run.natural_end:
+                # The outcomes are reset before the end of E would write the staged sets.
+                run.aborted = run.register_cut = True
+                run.register_first = cycle
+                return
             if kind in ("abort", "reg"):
                 abort = cycle if kind == "abort" else cycle - 1
-                if kind == "reg" and abort == run.start:
-                    raise ModelError(f"register reset from S + 1 of the run started in {run.start}, "
-                                     f"the spec gives no rule")
                 if run.start + 1 <= abort and abort + 1 < run.natural_end:
                     run.stop = abort + 2
                     # A raw pass ending after A + 1 is taken as cut, so nothing is staged. The
@@ -941,6 +953,7 @@ class Block:
                     run.register_cut = kind == "reg"
                     if run.register_cut:
                         run.register_first = cycle
+                        self.check_drain(run, cycle)
                     return
             elif run.start + 1 <= cycle <= run.natural_end:
                 run.reset_cut = run.stop = run.counted_before = cycle
@@ -950,9 +963,17 @@ class Block:
                 run.register_cut = kind == "both"
                 return
 
+    def check_drain(self, run, first):
+        for cycle, kind in self.cuts:
+            if kind in ("fn", "both") and first < cycle <= run.end:
+                raise ModelError(f"functional reset in {cycle} while the run cut by the register reset "
+                                 f"in {first} drains, the model has no rule")
+
     def abort(self, cycle):
         run = self.run
         if not self.active(cycle) or cycle + 1 >= run.natural_end:
+            return
+        if run.register_first is not None and run.register_first <= cycle:
             return
         if not run.aborted or run.end != cycle + ABORT_END:
             raise ModelError(f"abort in cycle {cycle} was not placed before the run")
@@ -1060,16 +1081,16 @@ class Block:
                 if run.results[k].outcome in (OUT_NO_FAIL, OUT_REPAIRED):
                     self.live[k] = run.results[k].solution.copy()
         run.live_after = [live.copy() for live in self.live]
+        if run.completed and config.power_on:
+            self.power_on_flag = False
         # A run cut by a register reset records nothing, so done stays low. The spec only says
-        # that it writes no result.
-        if not run.register_cut:
+        # that it writes no result. A register reset from E + 1 clears what the end wrote.
+        if not run.register_cut and not self.in_reg_reset(run.end + 1):
             for k, result in run.results.items():
                 self.results[k] = result
             self.done = True
             self.passed = run.passed
             self.aborted = not run.completed
-            if run.completed and config.power_on:
-                self.power_on_flag = False
             self.record_irq(run.end + 1)
             self.pin(run.end + 1, "done", 1)
             self.pin(run.end + 1, "pass", int(run.passed))
@@ -1083,13 +1104,14 @@ class Block:
         first, last = fall + RESET_LAG, fall + length + RESET_LAG - 1
         if length < RESET_LAG:
             raise ModelError(f"reset pulse of {length} cycles at {fall}, the minimum is {RESET_LAG}")
-        # Separate rst_n and presetn pulses that meet would form a reset of both domains only
-        # when they overlap by three cycles, so the cases write such a reset as pin both.
+        # Pulses of the two pins that are low together at one edge form a reset of both domains.
+        # The synchronizers delay both by the same three cycles, so the domains' resets overlap
+        # from the later first cycle on.
+        meets = []
         for other_first, other_last, other_functional, other_register in self.pulses:
-            crossed = (functional and not register and other_register and not other_functional
-                       or register and not functional and other_functional and not other_register)
-            if crossed and first <= other_last + 1 and other_first <= last + 1:
-                raise ModelError(f"rst_n and presetn pulses meet at {first}, write them as pin both")
+            crossed = functional and other_register or register and other_functional
+            if crossed and first <= other_last and other_first <= last:
+                meets.append(max(first, other_first))
         self.pulses.append((first, last, functional, register))
         if functional:
             self.fn_reset.append((first, last))
@@ -1102,7 +1124,9 @@ class Block:
             self.pin(first, "done", 0)
             self.pin(first, "pass", 0)
         if functional and register:
-            self.schedule(first, self.both_reset)
+            meets.append(first)
+        for cycle in sorted(set(meets)):
+            self.schedule(cycle, self.both_reset)
         self.schedule(last + 1, lambda: self.try_power_on(last + 1), "power_on")
 
     def register_reset(self, cycle):
@@ -1221,6 +1245,7 @@ class Case:
         self.written = {}  # (memory, address): (cycle, data) of the last functional write
         self.reads_intact = 0
         self.reads_changed = []
+        self.unexpected = []  # listed register accesses that differ from their expected values
 
     def check_fault(self, fault):
         addresses = [fault.a] if fault.kind != "dead_row" else [4 * fault.a]
@@ -1343,8 +1368,10 @@ class Case:
             actions += self.traffic(start + spec.get("at", 0), spec)
         for read in step.get("reads", []):
             access = start + read["at"]
-            address = address_of(read["reg"], read.get("memory", 0))
-            actions.append((access, PRIORITY_APB, lambda a=access, r=address: self.apb_read(a, r)))
+            actions.append((access, PRIORITY_APB, lambda a=access, r=read: self.listed_read(a, r)))
+        for write in step.get("writes", []):
+            access = start + write["at"]
+            actions.append((access, PRIORITY_APB, lambda a=access, w=write: self.listed_write(a, w)))
         last = start
         for cycle, _, action in sorted(actions, key=lambda item: (item[0], item[1])):
             action()
@@ -1355,6 +1382,22 @@ class Case:
             self.now = max(self.now, max(run.end for run in self.block.runs[runs_before:]) + 2)
         if len(self.block.runs) > runs_before or step["do"] == "run":
             self.read_results()
+
+    def listed_read(self, access, read):
+        mask = read.get("mask", 0xFFFFFFFF)
+        value = self.apb_read(access, address_of(read["reg"], read.get("memory", 0)), mask)
+        if "expect" in read:
+            error = self.script[-1][5] >> 32
+            wanted = (read["expect"], read.get("error", 0))
+            if (value & mask, error) != (wanted[0] & mask, wanted[1]):
+                self.unexpected.append(f"{read['reg']} read in cycle {access}: {value:x} pslverr {error}, "
+                                       f"expected {wanted[0]:x} pslverr {wanted[1]}")
+
+    def listed_write(self, access, write):
+        error = self.apb_write(access, address_of(write["reg"], write.get("memory", 0)), write["value"])
+        if "error" in write and error != write["error"]:
+            self.unexpected.append(f"{write['reg']} write in cycle {access}: pslverr {error}, "
+                                   f"expected {write['error']}")
 
     def read_results(self):
         names = [(name, 0) for name in AFTER_RUN]
@@ -1384,7 +1427,10 @@ class Case:
         self.now += 2
 
     def step_reset(self, step):
-        self.timed(self.now, {"do": "reset", "reset": step, "reads": step.get("reads", [])}, [])
+        # A step with "pulses" places several pulses, each at its own offset.
+        timed = {key: step[key] for key in ("reads", "writes", "abort") if key in step}
+        timed.update({"do": "reset", "reset": step.get("pulses", step)})
+        self.timed(self.now, timed, [])
 
     def step_traffic(self, step):
         # A step of one memory uses "reads" as a traffic option, a step with a list of memories
@@ -1414,7 +1460,7 @@ class Case:
         self.now += 2
 
     def step_read(self, step):
-        self.apb_read(self.now + 1, address_of(step["reg"], step.get("memory", 0)))
+        self.listed_read(self.now + 1, step)
         self.now += 2
 
     def step_wait(self, step):
@@ -1475,6 +1521,13 @@ class Case:
             for cycle, memory, address, value, data in self.reads_changed[:4]:
                 problems.append(f"memory {memory}: read of {address} in cycle {cycle} returns {value:09x}, "
                                 f"written {data:09x}")
+        if "start" in expected:
+            problems += [f"run {number} starts in {runs[number].start}, expected {cycle}"
+                         for number, cycle in enumerate(expected["start"])
+                         if number < len(runs) and runs[number].start != cycle]
+        if "lost_starts" in expected and self.block.lost_starts != expected["lost_starts"]:
+            problems.append(f"starts lost in {self.block.lost_starts}, expected {expected['lost_starts']}")
+        problems += self.unexpected
         if "err" in expected and self.block.err != expected["err"]:
             problems.append(f"ERR {self.block.err:x}, expected {expected['err']:x}")
         if check_pause and expected.get("needs_pause"):

@@ -499,11 +499,7 @@ def test_abort_of_another_run_keeps_flag():
     assert second.config.power_on and second.passed
 
 
-def test_crossed_reset_pulses_refused():
-    steps = [{"do": "reset", "pin": "rst_n", "cycles": 6},
-             {"do": "reset", "pin": "presetn", "at": -4, "cycles": 6}]
-    with pytest.raises(ModelError):
-        run_case(steps)
+def test_reset_pulse_below_three_cycles_refused():
     with pytest.raises(ModelError):
         run_case([{"do": "reset", "pin": "presetn", "cycles": 2}])
 
@@ -540,15 +536,6 @@ def test_keep_story_fails_under_the_old_rule(monkeypatch):
     assert any("returns 000000000" in problem for problem in problems)
 
 
-def test_register_reset_from_the_cycle_after_a_start_refused():
-    with pytest.raises(ModelError):
-        run_case([{"do": "run", "mode": "test", "select": [0],
-                   "reset": {"pin": "presetn", "at": -2, "cycles": 4}}])
-    case = run_case([{"do": "run", "mode": "test", "select": [0],
-                      "reset": {"pin": "presetn", "at": -1, "cycles": 4}}])
-    assert case.block.runs[0].aborted
-
-
 @pytest.mark.parametrize("at, loose", [(608, 0), (1500, 2)])
 def test_writes_in_flight_at_a_register_reset_are_marked(at, loose):
     steps = [{"do": "power_on", "auto_at": 4,
@@ -559,3 +546,188 @@ def test_writes_in_flight_at_a_register_reset_are_marked(at, loose):
         marked = [access for access in memory.trace if len(access) > 5 and access[5]]
         assert len(marked) == loose
         assert all(access[1] == 1 and first <= access[0] <= first + 2 for access in marked)
+
+
+def test_loose_write_leaves_the_spare_word_undefined():
+    memory = mbist.Memory([0] * 32, [])
+    repair = RepairSet.of(rows=[1])
+    memory.repaired(10, True, 5, repair, 0x123)
+    assert memory.repaired(11, False, 5, repair) == 0x123
+    memory.repaired(12, True, 5, repair, 0x456, loose=True)
+    assert memory.storage.words[5] == 0x456
+    with pytest.raises(ModelError):
+        memory.repaired(13, False, 5, repair)
+
+
+# REGISTER RESET AT THE END OF A RUN
+POWER_END = 2630  # E of the reduced build's power-on run started in cycle 8
+
+
+def power_on_with_preset(first, length=4):
+    return [{"do": "power_on", "auto_at": 4,
+             "reset": [BOTH_AT_0, {"pin": "presetn", "at": first - mbist.RESET_LAG - 1, "cycles": length}]}]
+
+
+def test_power_on_end_cycle():
+    case = run_case([{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0}], faults=POWER_FAULTS)
+    assert (case.block.runs[0].start, case.block.runs[0].end) == (8, POWER_END)
+
+
+@pytest.mark.parametrize("delta", [-1, 0])
+def test_register_reset_up_to_the_end_cycle_cuts_the_power_on_run(delta):
+    first = POWER_END + delta
+    case = run_case(power_on_with_preset(first), faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    assert not cut.completed and cut.aborted and cut.register_cut
+    assert cut.end == (first + 6 if delta < 0 else POWER_END)
+    assert all(live == RepairSet() for live in cut.live_after)
+    assert again.config.power_on and again.passed
+    assert again.start == max(cut.end + 1, first + 4)
+    pins = case.block.pin_lines(case.end)
+    assert [line[2] for line in pins if cut.start < line[0] <= again.start] == [0] * len(
+        [line for line in pins if cut.start < line[0] <= again.start])
+
+
+def test_register_reset_after_the_end_cycle_finds_the_run_completed():
+    first = POWER_END + 1
+    case = run_case(power_on_with_preset(first) + [{"do": "wait", "cycles": 50}], faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and case.block.runs[0].passed
+    assert not case.block.power_on_flag
+    assert case.block.live[0].valid_cols() == [14] and case.block.live[1].valid_rows() == [2]
+    assert not case.block.done and case.block.results[0].outcome == mbist.OUT_NONE
+    assert all(line[2] == 0 for line in case.block.pin_lines(case.end))
+
+
+@pytest.mark.parametrize("delta", [-1, 0, 1])
+def test_register_reset_at_the_end_of_a_software_repair_run(delta):
+    probe = run_case([{"do": "run", "mode": "repair", "select": [0, 1]}], faults=POWER_FAULTS).block.runs[0]
+    first = probe.end + delta
+    step = {"do": "run", "mode": "repair", "select": [0, 1],
+            "reset": {"pin": "presetn", "at": first - mbist.RESET_LAG - probe.start, "cycles": 4}}
+    case = run_case([step, {"do": "wait", "cycles": 50}], faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and case.block.power_on_flag
+    run = case.block.runs[0]
+    assert run.completed == (delta > 0)
+    assert (case.block.live[0].valid_cols() == [14]) == (delta > 0)
+    assert all(result.outcome == mbist.OUT_NONE for result in case.block.results)
+
+
+def test_abort_in_the_drain_of_a_register_reset_has_no_effect():
+    first = 608
+    steps = power_on_with_preset(first)
+    steps[0]["abort"] = first + 3
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    abort = [line for line in case.script if line[1] == 1 and line[3] == mbist.REG_CTRL]
+    assert [(line[0] + 1, line[5]) for line in abort] == [(first + 4, 0)]
+    assert cut.end == first + 6 and again.start == first + 7 and again.passed
+    assert not case.block.power_on_flag
+
+
+def test_abort_before_a_register_reset_clears_the_flag():
+    first = 608
+    steps = power_on_with_preset(first)
+    steps[0]["abort"] = first - 3
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and case.block.runs[0].end == first - 2 + mbist.ABORT_END
+    assert not case.block.power_on_flag
+
+
+# REGISTER RESET FROM S + 1
+def test_register_reset_from_s_plus_1_loses_a_software_start():
+    steps = [{"do": "run", "mode": "test", "select": [0], "reset": {"pin": "presetn", "at": -2, "cycles": 4}},
+             {"do": "wait", "cycles": 20}]
+    case = run_case(steps)
+    start = [line for line in case.script if line[1] == 1 and line[3] == mbist.REG_CTRL]
+    assert [line[5] for line in start] == [0]
+    assert not case.block.runs and case.block.lost_starts == [start[0][0] + 1]
+    assert all(line[1] == 0 for line in case.block.pin_lines(case.end))
+    assert case.block.err == 0 and case.block.power_on_flag
+
+
+def test_register_reset_from_s_plus_1_loses_the_power_on_start():
+    steps = [{"do": "power_on", "auto_at": 20, "reset": [BOTH_AT_0, {"pin": "presetn", "at": 18, "cycles": 4}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert case.block.lost_starts == [21]
+    assert len(case.block.runs) == 1 and case.block.runs[0].start == 26 and case.block.runs[0].passed
+
+
+def test_register_reset_from_s_plus_2_aborts():
+    case = run_case([{"do": "run", "mode": "test", "select": [0],
+                      "reset": {"pin": "presetn", "at": -1, "cycles": 4}}])
+    run = case.block.runs[0]
+    assert run.aborted and run.end == run.start + 1 + mbist.ABORT_END
+
+
+# RESET PULSES THAT MEET
+LOADED_SETS = [{"do": "load_repair", "memory": 0, "rows": [3], "cols": [20]},
+               {"do": "load_repair", "memory": 1, "rows": [1, 6], "cols": [0, 37]}]
+
+
+@pytest.mark.parametrize("first_pin", ["rst_n", "presetn"])
+@pytest.mark.parametrize("offset, met", [(1, True), (3, True), (4, True), (5, False), (8, False)])
+def test_pulses_meet_when_both_pins_are_low_at_one_edge(first_pin, offset, met):
+    other = "presetn" if first_pin == "rst_n" else "rst_n"
+    steps = ([{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0, "abort": 200}] + LOADED_SETS
+             + [{"do": "reset", "pulses": [{"pin": first_pin, "at": 0, "cycles": 5},
+                                          {"pin": other, "at": offset, "cycles": 5}]}])
+    case = run_case(steps, faults=POWER_FAULTS)
+    runs = case.block.runs
+    assert len(runs) == (2 if met else 1)
+    if met:
+        assert runs[1].analyses[0][1] == RepairSet() and runs[1].analyses[1][1] == RepairSet()
+        assert runs[1].config.power_on and runs[1].passed
+        assert runs[1].start == max(last for _, last, _, _ in case.block.pulses) + 1
+        assert not case.block.power_on_flag
+    else:
+        assert case.block.live[0].valid_rows() == [3] and case.block.live[1].valid_cols() == [0, 37]
+        assert not case.block.power_on_flag
+
+
+def test_pulses_that_meet_clear_the_live_sets_with_mb_auto_low():
+    steps = ([{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0, "abort": 200}, {"do": "auto", "level": 0}]
+             + LOADED_SETS
+             + [{"do": "reset", "pulses": [{"pin": "presetn", "at": 0, "cycles": 3},
+                                          {"pin": "rst_n", "at": 2, "cycles": 3}]},
+                {"do": "wait", "cycles": 20}])
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1
+    assert case.block.power_on_flag and all(live == RepairSet() for live in case.block.live)
+
+
+# FUNCTIONAL RESET IN THE POWER-ON RUN
+def test_functional_reset_shows_done_without_pass_until_the_restart():
+    first, length = 604, 12
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "rst_n", "at": first - 4, "cycles": length}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    assert cut.end == first and again.start == first + length and again.passed
+    pins = {line[0]: line[1:] for line in case.block.pin_lines(case.end)}
+    assert pins[first] == (0, 0, 0, 0)
+    assert pins[first + 1] == (0, 1, 0, 0)
+    assert pins[again.start + 1] == (0, 0, 0, 0)
+    assert not any(first + 1 < cycle <= again.start for cycle in pins)
+
+
+# LATE MB_AUTO
+def test_flag_waits_for_mb_auto_through_a_software_run():
+    steps = [{"do": "reset", "pin": "both", "cycles": 4}, {"do": "wait", "cycles": 10},
+             {"do": "run", "mode": "test", "select": [0]},
+             {"do": "wait", "cycles": 30}, {"do": "power_on", "auto_at": 0}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    software, power_on = case.block.runs
+    assert not software.config.power_on and power_on.config.power_on and power_on.passed
+    rise = [line[0] for line in case.script if line[1] == 5 and line[4] == 1]
+    assert rise == [power_on.start] and power_on.start > software.end + 30
+
+
+def test_listed_reads_are_checked():
+    steps = [{"do": "read", "reg": "STATUS", "expect": FLAG},
+             {"do": "read", "reg": "STATUS", "expect": 0},
+             {"do": "reset", "pin": "presetn", "cycles": 4,
+              "reads": [{"at": 4, "reg": "STATUS", "expect": 0, "error": 1}],
+              "writes": [{"at": 6, "reg": "CTRL", "value": 1, "error": 0}]}]
+    problems = run_case(steps).verify()
+    assert len(problems) == 2
+    assert "expected 0 pslverr 0" in problems[0] and "CTRL write" in problems[1]
