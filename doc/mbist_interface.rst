@@ -627,12 +627,14 @@ first cycle R of the reset, with one difference: a run whose end cycle E is R
 is cut as well, because its outcomes are reset before its staged sets would be
 written, so nothing is written to the live sets and the power-on flag stays
 set. A ``CTRL`` abort accepted while a run that a register reset aborted still
-drains has no further effect, and the power-on flag stays set. A start whose
-cycle S + 1 falls in the register reset begins no run. The reset writes no
-result, so the results read as never run until the next start. A transfer
-whose access phase finds the register domain in reset completes with PSLVERR,
-reads 0 and has no effect. Functional accesses of memories that are not under
-test continue through it, and every live set keeps its value.
+drains has no further effect, and the power-on flag stays set. In that drain
+``STATUS`` reads busy, bit 7 follows the pass as in any run, and bits 1 to 4
+and 6 read 0. A functional reset in the drain ends the run at once, as in any
+run. A start whose cycle S + 1 falls in the register reset begins no run. The
+reset writes no result, so the results read as never run until the next start.
+A transfer whose access phase finds the register domain in reset completes
+with PSLVERR, reads 0 and has no effect. Functional accesses of memories that
+are not under test continue through it, and every live set keeps its value.
 
 The live repair sets are cleared, and the power-on flag is set, only when
 ``rst_n`` and ``presetn`` are asserted together, that is, when both pins are
