@@ -45,7 +45,9 @@ rm -f "$build"/logs/*.result
 # The storage models of the testbench replace the macro model and the
 # reduced build's array, so gd_mb_array.v is taken out of the RTL list.
 grep -v 'gd_mb_array\.v' "$root/rtl/gd_mbist.f" >"$build/rtl.f"
-sources=(-f "$build/rtl.f" -f dv/sva/gd_mb_sva.f -f dv/mbist/tb.f)
+rtl_list=$build/rtl.f
+[[ $rtl_list == "$root"/* ]] && rtl_list=${rtl_list#"$root"/}
+sources=(-f "$rtl_list" -f dv/sva/gd_mb_sva.f -f dv/mbist/tb.f)
 missing=""
 for list in rtl/gd_mbist.f dv/sva/gd_mb_sva.f dv/mbist/tb.f; do
   if [ ! -f "$root/$list" ]; then
@@ -60,6 +62,37 @@ for list in rtl/gd_mbist.f dv/sva/gd_mb_sva.f dv/mbist/tb.f; do
   done <"$root/$list"
 done
 
+# BUILD REUSE
+# Verilator is given relative paths, so that another copy of the tree generates
+# the same C++. A folder built with other options is cleared, an empty one is
+# seeded from the same build in GD_REUSE_ROOT, and files whose text did not
+# change keep their old times, so make recompiles only what a source edit reached.
+verilate() {
+  local folder=$1
+  shift
+  local flags="$* MAKEFLAGS=${MAKEFLAGS:-}"
+  local reuse="${GD_REUSE_ROOT:-}/${folder#"$root"/}"
+  if [ -d "$folder" ] && [ "$(cat "$folder/flags.txt" 2>/dev/null)" != "$flags" ]; then
+    rm -rf "$folder"
+  fi
+  if [ -n "${GD_REUSE_ROOT:-}" ] && [ ! -d "$folder" ] &&
+    [ "$(cat "$reuse/flags.txt" 2>/dev/null)" = "$flags" ]; then
+    cp -a "$reuse" "$folder"
+  fi
+  rm -rf "$folder.before"
+  mkdir -p "$folder" "$folder.before"
+  cp -p "$folder"/*.cpp "$folder"/*.h "$folder"/*.mk "$folder.before"/ 2>/dev/null
+  (cd "$root" && verilator --cc --exe --main -Mdir "$folder" "$@") || return 1
+  echo "$flags" >"$folder/flags.txt"
+  for before in "$folder.before"/*; do
+    [ -e "$before" ] || continue
+    if cmp -s "$before" "$folder/${before##*/}"; then
+      touch -r "$before" "$folder/${before##*/}"
+    fi
+  done
+  rm -rf "$folder.before"
+}
+
 # Generated files above 2 MB are compiled without optimization, because -Os
 # spends many minutes on the testbench's one large function and it is not
 # where the simulation spends its time.
@@ -72,9 +105,8 @@ build_one() {
   fi
   {
     # shellcheck disable=SC2086
-    (cd "$root" && verilator --cc --exe --main -Mdir "$folder" --timing --assert -Wno-fatal \
-      "${coverage_build[@]}" ${parameters[$size]} --top-module tb_mbist -Irtl/include -o tb \
-      "${sources[@]}") || return 1
+    verilate "$folder" --timing --assert -Wno-fatal "${coverage_build[@]}" ${parameters[$size]} \
+      --top-module tb_mbist -Irtl/include -o tb "${sources[@]}" || return 1
     local rules="$folder/large_files.mk"
     : >"$rules"
     local source object
@@ -100,6 +132,28 @@ for size in $builds; do
 done
 
 # CASES
+# The files of an unchanged case set and model are copied from the same build
+# folder in GD_REUSE_ROOT.
+case_stamp() {
+  local file
+  for file in "$@" "$root"/dv/model/*.py; do
+    echo "${file##*/}"
+    cat "$file"
+  done | sha1sum
+}
+
+generate_cases() {
+  local reuse="${GD_REUSE_ROOT:-}/${build#"$root"/}"
+  local stamp
+  stamp=$(case_stamp "$@")
+  rm -f "$build/gen.stamp"
+  if [ -n "${GD_REUSE_ROOT:-}" ] && [ "$(cat "$reuse/gen.stamp" 2>/dev/null)" = "$stamp" ]; then
+    cp -a "$reuse/cases/." "$cases_dir"/ && cp -p "$reuse/gen.log" "$build/gen.log" && return 0
+  fi
+  (cd "$root" && python3 dv/model/mb_gen.py "$@" -o "$cases_dir") >"$build/gen.log" 2>&1 || return
+  echo "$stamp" >"$build/gen.stamp"
+}
+
 cases_dir="$build/cases"
 rm -rf "$cases_dir"
 mkdir -p "$cases_dir"
@@ -109,8 +163,7 @@ case_files=("$case_source"/*.json)
 [ -e "${case_files[0]}" ] || case_files=()
 gen_code=0
 if [ ${#case_files[@]} -gt 0 ]; then
-  (cd "$root" && python3 dv/model/mb_gen.py "${case_files[@]}" -o "$cases_dir") \
-    >"$build/gen.log" 2>&1
+  generate_cases "${case_files[@]}"
   gen_code=$?
 fi
 
@@ -163,11 +216,23 @@ throttle() {
   done
 }
 
+# FAIL FAST
+# With GD_FAIL_FAST=1 no test starts after the first failure, and the tests
+# already running finish.
+stopped=0
+stop_here() {
+  [ "${GD_FAIL_FAST:-}" = 1 ] || return 1
+  throttle
+  grep -qs '^FAIL' "$build"/logs/*.result || return 1
+  stopped=1
+}
+
 order=()
 for size in $builds; do
   for test in $directed_tests; do
     name="mbist_${test}_$size"
     wanted "$name" || continue
+    stop_here && break 2
     order+=("$name")
     throttle
     simulate "$name" "$size" "$test" "" &
@@ -188,6 +253,9 @@ while read -r case_name test; do
   fi
   if [ -f "$folder/case.hex" ] && [[ " $builds " != *" $size "* ]]; then
     continue
+  fi
+  if [ $stopped = 1 ] || stop_here; then
+    break
   fi
   order+=("$name")
   reason=$(grep -E "^$case_name: FAIL" "$build/gen.log" | head -1)
@@ -218,4 +286,5 @@ done | tee "$build/results.txt"
 if grep -q '^FAIL' "$build/results.txt"; then
   status=1
 fi
+[ $stopped = 0 ] || echo "no test started after the first failure"
 exit $status

@@ -34,22 +34,81 @@ fi
 checker=()
 [ -f dv/sva/gd_mb_bira_chk.sv ] && checker=(dv/sva/gd_mb_bira_chk.sv)
 
+# BUILD REUSE
+# Verilator is given relative paths, so that another copy of the tree generates
+# the same C++. A folder built with other options is cleared, an empty one is
+# seeded from the same build in GD_REUSE_ROOT, and files whose text did not
+# change keep their old times, so make recompiles only what a source edit reached.
+verilate() {
+  local folder=$1
+  shift
+  local flags="$* MAKEFLAGS=${MAKEFLAGS:-}"
+  local reuse="${GD_REUSE_ROOT:-}/${folder#"$ROOT"/}"
+  if [ -d "$folder" ] && [ "$(cat "$folder/flags.txt" 2>/dev/null)" != "$flags" ]; then
+    rm -rf "$folder"
+  fi
+  if [ -n "${GD_REUSE_ROOT:-}" ] && [ ! -d "$folder" ] &&
+    [ "$(cat "$reuse/flags.txt" 2>/dev/null)" = "$flags" ]; then
+    cp -a "$reuse" "$folder"
+  fi
+  rm -rf "$folder.before"
+  mkdir -p "$folder" "$folder.before"
+  cp -p "$folder"/*.cpp "$folder"/*.h "$folder"/*.mk "$folder.before"/ 2>/dev/null
+  verilator --cc --exe --main -Mdir "$folder" "$@" || return 1
+  echo "$flags" >"$folder/flags.txt"
+  for before in "$folder.before"/*; do
+    [ -e "$before" ] || continue
+    if cmp -s "$before" "$folder/${before##*/}"; then
+      touch -r "$before" "$folder/${before##*/}"
+    fi
+  done
+  rm -rf "$folder.before"
+  make -C "$folder" -f Vtb_gd_mb_bira.mk -j 2
+}
+
 # STREAMS
-# Both generators run while the testbenches are built one after the other.
+# Streams of an unchanged generator and model are copied from the same folder
+# in GD_REUSE_ROOT. Both generators run while the testbenches are built one
+# after the other.
+stream_stamp() {
+  local file
+  echo "addr$1 seed $SEED"
+  for file in "$UNIT/gen_streams.py" dv/model/*.py; do
+    echo "${file##*/}"
+    cat "$file"
+  done | sha1sum
+}
+
+generate() {
+  local size=$1
+  local folder=$BUILD/addr$size
+  local reuse="${GD_REUSE_ROOT:-}/${folder#"$ROOT"/}"
+  local stamp
+  stamp=$(stream_stamp "$size")
+  rm -f "$folder/stamp.txt"
+  if [ -n "${GD_REUSE_ROOT:-}" ] && [ "$(cat "$reuse/stamp.txt" 2>/dev/null)" = "$stamp" ]; then
+    cp -p "$reuse/count" "$reuse/cycles.txt" "$reuse/streams.txt" "$folder"/ || return 1
+    cat "$reuse/gen.log"
+  else
+    python3 "$UNIT/gen_streams.py" --addr-w "$size" --seed "$SEED" --out "$folder" || return 1
+  fi
+  echo "$stamp" >"$folder/stamp.txt"
+}
+
 for size in $SIZES; do
   mkdir -p "$BUILD/addr$size"
-  python3 "$UNIT/gen_streams.py" --addr-w "$size" --seed "$SEED" --out "$BUILD/addr$size" \
-    >"$BUILD/addr$size/gen.log" 2>&1 &
+  generate "$size" >"$BUILD/addr$size/gen.log" 2>&1 &
   echo $! >"$BUILD/addr$size/gen.pid"
 done
 
 # BUILDS
-for size in $SIZES; do
-  verilator --binary --assert -j 2 -Wall -Wno-fatal -Irtl/include -y rtl -GADDR_W="$size" \
-    "${coverage_build[@]}" --top-module tb_gd_mb_bira -Mdir "$BUILD/addr$size/obj" -o sim \
-    rtl/gd_mb_bira.v "${checker[@]}" "$UNIT/tb_gd_mb_bira.sv" >"$BUILD/addr$size/build.log" 2>&1
+build_size() {
+  local size=$1
+  verilate "$BUILD/addr$size/obj" --timing --assert -j 2 -Wall -Wno-fatal -Irtl/include -y rtl \
+    -GADDR_W="$size" "${coverage_build[@]}" --top-module tb_gd_mb_bira -o sim rtl/gd_mb_bira.v \
+    "${checker[@]}" "${UNIT#"$ROOT"/}/tb_gd_mb_bira.sv" >"$BUILD/addr$size/build.log" 2>&1
   echo $? >"$BUILD/addr$size/build.rc"
-done
+}
 
 # RUNS
 run_size() {
@@ -80,11 +139,29 @@ run_size() {
   fi
 }
 
-for size in $SIZES; do
-  run_size "$size" >"$BUILD/addr$size.out"
-done
-for size in $SIZES; do
+# With GD_FAIL_FAST=1 each size is built just before its run, and the sizes
+# after the first failure are neither built nor run.
+ran=()
+if [ "${GD_FAIL_FAST:-}" = 1 ]; then
+  for size in $SIZES; do
+    build_size "$size"
+    run_size "$size" >"$BUILD/addr$size.out"
+    ran+=("$size")
+    grep -q '^FAIL' "$BUILD/addr$size.out" && break
+  done
+else
+  for size in $SIZES; do
+    build_size "$size"
+  done
+  for size in $SIZES; do
+    run_size "$size" >"$BUILD/addr$size.out"
+    ran+=("$size")
+  done
+fi
+
+for size in "${ran[@]}"; do
   cat "$BUILD/addr$size.out"
   grep -q '^FAIL' "$BUILD/addr$size.out" && status=1
 done
+wait
 exit $status
