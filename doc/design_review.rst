@@ -372,3 +372,90 @@ below is in the plan and in ``doc/mbist_interface.rst``. Case names refer to
      - ``mb5_preset`` (functional traffic on a column- and row-repaired memory
        through a register reset alone, every word read back intact),
        ``r_both_resets_clear_live``
+   * - MB-6
+     - ``mb_auto`` strapped high. The power-on run repairs column 5. A later
+       software repair run with a pause element adds a spare row for a
+       retention cell. ``presetn`` alone then resets the register domain in
+       mission mode, as in MB-5. At its release the power-on flag of MB-1 is
+       set again, and a fresh power-on run of the built-in table, which has
+       no pause, replaces the live set by column 5 alone. The retention cell
+       corrupts stored pixels from then on, and every line buffer is taken
+       from the image pipeline for about 164,000 clocks with its accesses
+       dropped.
+     - high
+     - The flag moves to the reset of both domains that clears the live
+       sets, which replaces the rule of MB-1. Either reset alone keeps it. It
+       is cleared when the power-on run completes or a software abort of it
+       is accepted, so a power-on run cut short by either reset alone starts
+       again and completes.
+     - ``mb6_preset_keep`` (the whole case above, no run, live set and
+       traffic intact), ``mb6_preset_cut``, ``mb6_preset_cut_long``,
+       ``mb6_abort_preset``, ``mb6_both_restart``,
+       ``mb6_preset_before_auto``, their full-build versions and
+       ``mb6_rst_cut_full``, and the MB-1 tests, of which ``mb1_auto_late``
+       now expects no run after a register reset alone
+   * - MB-7
+     - The first text of the MB-6 fix said both pins must be low together for
+       three cycles to clear the live sets and set the flag. A watchdog's
+       ``rst_n`` and a ``presetn`` alone that overlap by one cycle clear them
+       in the design, and with ``mb_auto`` high a fresh power-on run follows
+       in mission mode.
+     - medium
+     - The specification now states the rule the synchronizers give: both
+       pins low at one rising edge of ``clk`` is a reset of both domains,
+       however short the overlap.
+     - ``mb7_meet_rst_1``, ``mb7_meet_rst_2``, ``mb7_meet_preset_1``,
+       ``mb7_meet_preset_2`` (overlaps of one and two cycles in each order),
+       ``mb7_miss_rst_first``, ``mb7_miss_preset_first`` (pulses that just
+       miss each other), each at both builds
+   * - MB-8
+     - ``presetn`` alone whose first cycle R is the end cycle E of the
+       power-on run. The abort rule made a run ending at A + 1 complete, so
+       the specification wanted the staged sets written and the flag cleared.
+       The outcomes are reset in cycle R, so the design writes nothing, keeps
+       the flag and runs the power-on run again.
+     - medium
+     - A register reset whose first cycle is at or before E cuts the run:
+       nothing is written to the live sets and the flag stays set. The model
+       followed the old text and was changed.
+     - ``mb7_preset_poweron_before_end``, ``mb7_preset_poweron_end``,
+       ``mb7_preset_poweron_after_end`` and the same three for a software
+       repair run, at both builds
+   * - MB-9
+     - ``mb_auto`` low at boot. Software loads a repair and runs a repair
+       run. ``mb_auto`` rises later, the flag is still set and the power-on
+       run starts, a fresh analysis that replaces the loaded repair.
+     - medium
+     - None in the design. The flag waits until a power-on run completes or
+       is aborted, because a power-on run that a reset cut short must start
+       again. The specification now says that ``mb_auto`` is taken only at a
+       start and is a strap or an output that the safety manager sets only
+       at boot.
+     - ``mb7_auto_after_run`` (the power-on run starts when ``mb_auto``
+       rises)
+   * - MB-10
+     - A ``CTRL`` abort accepted in the drain of a power-on run that a
+       register reset aborted does not clear the flag, and the run starts
+       again.
+     - low
+     - None in the design. The register reset has already ended the run, so
+       the specification now states that such an abort has no further
+       effect.
+     - ``mb7_abort_drain``
+   * - MB-11
+     - ``rst_n`` alone in the power-on run. ``mb_done`` is high with
+       ``mb_pass`` low from R + 1 until the run starts again, so a safety
+       manager that samples the pins during the reset sees a failed run.
+     - low
+     - None in the design. MB-2 needs the cut run recorded as done, so that
+       nobody waits on it. The specification now states the pins in that
+       window, and the power-on run starts again three cycles after the
+       reset ends.
+     - ``mb7_rst_cut_window``, ``mb6_rst_cut_full``
+
+The MB-6 change had a review of its own, by a reviewer who had not written
+it and who worked resets that meet, a register reset in each cycle around a
+run's end and a start, aborts in the drain and changes of ``mb_auto``. Its
+findings are MB-7 to MB-11. The reviewer also found that a register reset
+whose first cycle is S + 1 loses the start, which the specification now
+states (``mb7_start_lost``, ``mb7_poweron_lost``).
