@@ -168,7 +168,9 @@ An access is dropped when ``mb_busy[k]`` is high in cycle t: nothing is
 written, its read returns 0 in cycle t + 2, and ``ERR`` bit 8 + k reads 1 from
 cycle t + 2. An
 access is ignored without an error when the functional domain is in reset in
-cycle t.
+cycle t. A read whose data would leave in a cycle t + 2 in which the
+functional domain is in reset returns 0, because the output register is
+reset.
 
 The macros and the spare rows hold data and are never reset. Their contents
 are undefined at power-up. A run overwrites the selected memories, and a run
