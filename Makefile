@@ -14,7 +14,7 @@ MB_DESIGN_FILES := -f rtl/gd_mbist.f dv/models/fakeram7_2048x39.v
 MB_CHECKER_FILES := -f dv/sva/gd_mb_sva.f
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls lbist_long
+.PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls lbist_long mbist_seeds
 
 # LINT
 lint:
@@ -133,22 +133,26 @@ synth:
 # LAYOUT
 # The codec's full build is above the 40,000 cells up to which a block is laid out whole, so the codec
 # is laid out whole at M = 4 and the units whose paths widen with the chain count alone at M = 9. The
-# logic BIST controller is laid out whole at M = 9. At most two runs share the host.
-PNR_RUNS := gd_codec:4 gd_lbist:9 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 gd_index_dec:9 \
-  gd_bch_compactor:9
+# logic BIST controller is laid out whole at M = 9, and the memory BIST whole at NMEM = 4 with
+# ADDR_W = 11. A run is TOP:M, or TOP:NMEM for the memory BIST. At most two runs share the host.
+PNR_RUNS := gd_codec:4 gd_lbist:9 gd_mbist:4 gd_shift_seq:9 gd_dict_store:9 gd_diag_decoder:9 \
+  gd_index_dec:9 gd_bch_compactor:9
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+pnr_folder = build/pnr/$(if $(filter gd_mb%,$(firstword $(subst :, ,$(1)))),$(subst :,_n,$(1)),$(subst :,_m,$(1)))
 
 pnr:
 	mkdir -p build/pnr
 	status=0; \
 	printf '%s\n' $(PNR_RUNS) | xargs -P 2 -n 1 bash -c 'set -eu; \
-	  run=$${0%:*}_m$${0#*:}; log=build/pnr/$$run.log; \
-	  flow="$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$$run GD_TOP=$${0%:*} GD_M=$${0#*:}"; \
+	  top=$${0%:*}; size=$${0#*:}; run=$${top}_m$$size; build="GD_M=$$size"; \
+	  case $$top in gd_mb*) run=$${top}_n$$size; build="GD_NMEM=$$size";; esac; \
+	  log=build/pnr/$$run.log; \
+	  flow="$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$$run GD_TOP=$$top $$build"; \
 	  echo "layout $$run, log in $$log"; \
 	  $$flow > $$log 2>&1; \
 	  $$flow run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing >> $$log 2>&1' \
 	  || status=$$?; \
-	$(PYTHON) syn/pnr_report.py $(addprefix build/pnr/,$(subst :,_m,$(PNR_RUNS))); \
+	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(call pnr_folder,$(run))); \
 	exit $$status
 
 # GALOIS CROSS-CHECK
@@ -169,6 +173,12 @@ crosscheck:
 # Not in CI. The phase of 2^24 patterns at M = 4, where PATTERN wraps, runs for about an hour.
 lbist_long:
 	bash dv/lbist/long.sh
+
+# MEMORY BIST SEED SWEEP
+# Not in CI. The memory BIST suite on ten seeds at both builds and 200 random cases, from the base
+# seed MBIST_SEED, in build/mbist_seeds.
+mbist_seeds:
+	bash dv/mbist/seeds.sh
 
 # GATE-LEVEL CHECK OF THE NETLISTS
 # Not in CI. The codec and the logic BIST controller are synthesized at M = 4 into build/gls/flow
