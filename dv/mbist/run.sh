@@ -93,6 +93,26 @@ verilate() {
   rm -rf "$folder.before"
 }
 
+# KEPT BUILDS
+# With MBIST_REUSE_BUILD=1 a testbench is not built again while its flags and
+# the text of every listed source and include folder match sources.stamp, and
+# the case files are not written again while gen.stamp matches. The seed sweep
+# sets it, because neither changes between its runs.
+source_stamp() {
+  local list file
+  for list in "$rtl_list" dv/sva/gd_mb_sva.f dv/mbist/tb.f; do
+    echo "$list"
+    cat "$list"
+    while read -r file; do
+      case $file in
+        +incdir+*) cat "${file#+incdir+}"/* ;;
+        +* | -* | "") ;;
+        *) cat "$file" ;;
+      esac
+    done <"$list"
+  done 2>/dev/null | sha1sum
+}
+
 # Generated files above 2 MB are compiled without optimization, because -Os
 # spends many minutes on the testbench's one large function and it is not
 # where the simulation spends its time.
@@ -103,6 +123,18 @@ build_one() {
     echo "build $size: missing$missing" >"$build/$size.build.log"
     return 1
   fi
+  local stamp
+  stamp=$(
+    echo "$size ${parameters[$size]} ${coverage_build[*]} MAKEFLAGS=${MAKEFLAGS:-}"
+    verilator --version
+    cd "$root" && source_stamp
+  )
+  if [ "${MBIST_REUSE_BUILD:-}" = 1 ] && [ -x "$folder/tb" ] &&
+    [ "$(cat "$folder/sources.stamp" 2>/dev/null)" = "$stamp" ]; then
+    echo "build $size: kept, sources and flags unchanged" >"$build/$size.build.log"
+    return 0
+  fi
+  rm -f "$folder/sources.stamp"
   {
     # shellcheck disable=SC2086
     verilate "$folder" --timing --assert -Wno-fatal "${coverage_build[@]}" ${parameters[$size]} \
@@ -118,7 +150,10 @@ build_one() {
           "$object" "$object" >>"$rules"
       fi
     done
-    MAKEFILES="$rules" make -C "$folder" -f Vtb_mbist.mk -j 2
+    MAKEFILES="$rules" make -C "$folder" -f Vtb_mbist.mk -j 2 || return 1
+    if [ "${MBIST_REUSE_BUILD:-}" = 1 ]; then
+      echo "$stamp" >"$folder/sources.stamp"
+    fi
   } >"$build/$size.build.log" 2>&1
 }
 
@@ -146,7 +181,13 @@ generate_cases() {
   local reuse="${GD_REUSE_ROOT:-}/${build#"$root"/}"
   local stamp
   stamp=$(case_stamp "$@")
+  if [ "${MBIST_REUSE_BUILD:-}" = 1 ] && [ -f "$build/gen.log" ] &&
+    [ "$(cat "$build/gen.stamp" 2>/dev/null)" = "$stamp" ]; then
+    return 0
+  fi
   rm -f "$build/gen.stamp"
+  rm -rf "$cases_dir"
+  mkdir -p "$cases_dir"
   if [ -n "${GD_REUSE_ROOT:-}" ] && [ "$(cat "$reuse/gen.stamp" 2>/dev/null)" = "$stamp" ]; then
     cp -a "$reuse/cases/." "$cases_dir"/ && cp -p "$reuse/gen.log" "$build/gen.log" && return 0
   fi
@@ -155,7 +196,9 @@ generate_cases() {
 }
 
 cases_dir="$build/cases"
-rm -rf "$cases_dir"
+if [ "${MBIST_REUSE_BUILD:-}" != 1 ]; then
+  rm -rf "$cases_dir"
+fi
 mkdir -p "$cases_dir"
 # MBIST_CASES names another folder of case files, such as a set of random cases.
 case_source=${MBIST_CASES:-$root/dv/tests/cases/mbist}

@@ -18,6 +18,11 @@ tab=$'\t'
 # so it is cleared to keep a new seed or case count from rebuilding the testbenches.
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
+# Every call below keeps the testbenches and case files of the call before it
+# while their sources are unchanged (KEPT BUILDS in run.sh), so Verilator and the
+# model run once per sweep instead of once per seed.
+export MBIST_REUSE_BUILD=1
+
 # SEEDS
 # The suite runs on the seeds after the base, so the base seed 1 of CI is not
 # repeated. The random cases take the seeds from 1000 times the base and are

@@ -552,7 +552,7 @@ class Memory:
         self.trace.append((cycle, 0, address, 0))
         return self.storage.read(cycle, address) & PHYS_MASK
 
-    def repaired(self, cycle, write, address, repair, data=0, loose=False):
+    def repaired(self, cycle, write, address, repair, data=0, loose=False, needed=True):
         skip = repair.skip()
         slot = repair.row_entry(address >> 2)
         if write:
@@ -571,6 +571,8 @@ class Memory:
         word = self.storage.read(cycle, address)
         if slot is None:
             return unshift_word(word, skip)
+        if not needed:
+            return 0
         if not self.spare_written[slot][address & 3]:
             raise ModelError(f"read of spare row {slot} word {address & 3} in cycle {cycle} with no defined value")
         return self.spare[slot][address & 3]
@@ -673,6 +675,7 @@ class Block:
         self.lost_starts = []  # starts whose S + 1 fell in a register reset alone
         self.pin_events = {}
         self.irq_values = [(0, 0)]
+        self.read_data_due = []  # cycles in which served reads return their data
 
     def reset_registers(self):
         self.mode = MODE_RESET
@@ -871,7 +874,16 @@ class Block:
                 self.run.dropped = True
             self.schedule(cycle + 2, lambda: self.set_err(8 + memory, cycle + 2))
             return None if write else 0
-        return self.memories[memory].repaired(cycle, write, address, self.live[memory], data)
+        # A read served in cycle t still reaches the storage, but its data is lost when the output
+        # register is in reset in t + 2.
+        due_in_reset = not write and self.in_fn_reset(cycle + PORT_LAG)
+        value = self.memories[memory].repaired(cycle, write, address, self.live[memory], data,
+                                               needed=not due_in_reset)
+        if due_in_reset:
+            return 0
+        if not write:
+            self.read_data_due.append(cycle + PORT_LAG)
+        return value
 
     # RUNS
     def power_on_due(self, cycle):
@@ -918,6 +930,9 @@ class Block:
         self.runs.append(run)
 
         def started():
+            # A reset of both domains from S + 1 also resets what the start would write.
+            if self.in_reg_reset(start + 1):
+                return
             self.started = True
             self.done = self.passed = self.aborted = False
             self.auto_run = config.power_on
@@ -1104,6 +1119,8 @@ class Block:
         first, last = fall + RESET_LAG, fall + length + RESET_LAG - 1
         if length < RESET_LAG:
             raise ModelError(f"reset pulse of {length} cycles at {fall}, the minimum is {RESET_LAG}")
+        if functional and any(first <= due <= last for due in self.read_data_due):
+            raise ModelError(f"functional reset from {first} placed after a read whose data falls due in it")
         # Pulses of the two pins that are low together at one edge form a reset of both domains.
         # The synchronizers delay both by the same three cycles, so the domains' resets overlap
         # from the later first cycle on.
@@ -1279,7 +1296,8 @@ class Case:
             self.written[(memory, address)] = (cycle, data & DATA_MASK)
         else:
             self.script.append((cycle, 4, memory, address, value, 0))
-            self.compare_read(cycle, memory, address, value)
+            if not self.block.in_fn_reset(cycle) and not self.block.in_fn_reset(cycle + PORT_LAG):
+                self.compare_read(cycle, memory, address, value)
 
     def compare_read(self, cycle, memory, address, value):
         """Keeps whether a read returns the word the case last wrote there."""

@@ -731,3 +731,62 @@ def test_listed_reads_are_checked():
     problems = run_case(steps).verify()
     assert len(problems) == 2
     assert "expected 0 pslverr 0" in problems[0] and "CTRL write" in problems[1]
+
+
+# READ DATA DUE IN A FUNCTIONAL RESET
+@pytest.mark.parametrize("pin, zeroed", [("rst_n", True), ("both", True), ("presetn", False)])
+def test_read_data_due_in_a_reset_is_zero(pin, zeroed):
+    steps = [{"do": "traffic", "memory": 0, "addresses": list(range(12)), "spacing": 1,
+              "reset": {"pin": pin, "at": 13, "cycles": 5}}]
+    case = run_case(steps)
+    first, last = 17, 21
+    writes = {line[3]: line[4] for line in case.script if line[1] == 3}
+    reads = {line[0]: (line[3], line[4]) for line in case.script if line[1] == 4}
+    assert sorted(reads) == list(range(13, 25))
+    for cycle, (address, value) in reads.items():
+        lost = zeroed and (first <= cycle + 2 <= last or first <= cycle <= last)
+        assert value == (0 if lost else writes[address]), cycle
+    storage = [access[0] for access in case.block.memories[0].trace if access[1] == 0]
+    assert storage == [c for c in range(13, 25) if not (zeroed and first <= c <= last)]
+
+
+def test_read_due_in_a_reset_needs_no_spare_word():
+    steps = [{"do": "load_repair", "memory": 0, "rows": [1]},
+             {"do": "traffic", "memory": 0, "addresses": [7], "reads_only": True, "at": 2,
+              "reset": {"pin": "rst_n", "at": 1, "cycles": 4}}]
+    case = run_case(steps)
+    assert [line[4] for line in case.script if line[1] == 4] == [0]
+    steps[1]["reset"]["at"] = 2
+    with pytest.raises(ModelError):
+        run_case(steps)
+
+
+def test_reset_placed_after_a_read_that_falls_due_in_it_is_refused():
+    steps = [{"do": "traffic", "memory": 0, "addresses": [3], "reads_only": True},
+             {"do": "reset", "pin": "rst_n", "at": -4, "cycles": 4}]
+    with pytest.raises(ModelError):
+        run_case(steps)
+    steps[1]["at"] = -3
+    run_case(steps)
+
+
+# RESET FROM S + 1 OF A START
+@pytest.mark.parametrize("pin, status", [("both", FLAG), ("presetn", FLAG), ("rst_n", FLAG | 0x16)])
+def test_reset_from_s_plus_1_and_the_status_bits(pin, status):
+    steps = [{"do": "run", "mode": "test", "select": [0], "reset": {"pin": pin, "at": -2, "cycles": 4}},
+             {"do": "wait", "cycles": 20}, {"do": "read", "reg": "STATUS", "expect": status}]
+    case = run_case(steps)
+    assert case.verify() == []
+    assert case.block.started == (pin == "rst_n")
+    assert all(line[1] == 0 for line in case.block.pin_lines(case.end))
+
+
+def test_reset_of_both_domains_from_s_plus_1_of_the_power_on_start():
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "both", "at": 5, "cycles": 4}],
+              "reads": [{"at": 12, "reg": "STATUS", "expect": FLAG}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert case.verify() == []
+    cut, again = case.block.runs
+    assert (cut.start, cut.end, again.start) == (8, 9, 13)
+    assert again.config.power_on and again.passed
