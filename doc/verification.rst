@@ -462,6 +462,20 @@ it at the full builds as well.
        same accesses while the memory is owned, so no functional write reaches
        a memory under test
      - k-induction, depth 4, unbounded
+   * - ``gd_mbist.sby`` task ``prove``
+     - on the whole reduced-build top with free APB traffic, functional
+       requests and both resets: while ``mb_busy[k]`` is high, memory k's
+       storage pins carry exactly the test operation issued two cycles
+       earlier, with the address and background word computed from the
+       specification's formulas and, in a verify pass, spread through the set
+       in use, a functional write puts no write on the pins, and the spare
+       rows and a watched storage word change only by a test write
+     - k-induction, depth 12, unbounded
+   * - ``gd_mbist.sby`` task ``cover``
+     - a functional write to a busy memory, a test write at the pins, both in
+       one cycle, a watched word and a spare word written by the test, for
+       both memories
+     - cover, depth 18
    * - ``gd_mb_bira.sby``, ``gd_mb_ram.sby``, ``gd_mb_collar.sby`` task
        ``cover``
      - a four-entry solution, an unrepairable case and a repair on a live
@@ -513,8 +527,9 @@ function, which is compiled without optimization, as are the controller
 testbench's largest generated files. Every mutant of the codec and the
 controller starts from the objects and vectors of its test on the unmutated
 copy, so only the C++ that the fault changes is recompiled, and its test stops
-at the first failure. The memory BIST's scripts do not reuse a build, so each
-of its mutants builds its testbench and runs the whole reduced-build suite. The formal
+at the first failure. The memory BIST's scripts do the same, and also reuse
+the case files and the analyzer's fail streams when the model is unchanged.
+The formal
 tasks run side by side, and ``.ci/run`` runs them beside the other targets.
 
 .. list-table::
@@ -553,7 +568,8 @@ CI run allows or needs the flow's PDK files.
        and the memory BIST at NMEM = 4, ADDR_W = 11
    * - ``make pnr``
      - the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, for
-       ``gd_codec`` at M = 4, ``gd_lbist`` at M = 9, and for
+       ``gd_codec`` at M = 4, ``gd_lbist`` at M = 9, ``gd_mbist`` at
+       NMEM = 4 with ADDR_W = 11, and for
        ``gd_diag_decoder``, ``gd_dict_store``,
        ``gd_index_dec``, ``gd_shift_seq`` and ``gd_bch_compactor`` at M = 9,
        two runs at a time, then ``syn/pnr_report.py``, which fails on an
@@ -594,20 +610,50 @@ CI run allows or needs the flow's PDK files.
        and the control outputs idle. Its 25 reads of every register, the
        eight staging words and one unlisted address must return the reset
        values of the specification.
+   * - ``make gls`` (memory BIST)
+     - ``gd_mbist`` at NMEM = 2, ADDR_W = 5, synthesized into
+       ``build/gls/mbist_flow`` with the flow's ``SYNTH_BLACKBOXES`` set to
+       ``gd_mb_array``, so the two storage arrays stay outside the netlist and
+       the flow stops at its Yosys netlist, which OpenROAD cannot load with
+       the boxes. The run fails unless the netlist holds exactly two boxes.
+       Verilator runs the memory BIST testbench with its fault-injecting
+       storage in their place, without the bound checkers, on
+       ``r_repair_all_spares``, a repair run with two dead rows and two stuck
+       columns that spends every spare. Every storage access must equal the
+       model's in cycle, address and data, and the pins on every cycle and
+       the 21 register reads (fail counts, outcome, verdict, solution and
+       repair set of both memories) must equal the model's. Icarus starts the
+       netlist from X with ``mb_auto`` low, so no power-on run starts, and
+       with a storage model whose words start unknown. On each of the 416
+       clocks after an eight-clock reset, ``mb_busy``, ``mb_done``,
+       ``mb_pass``, ``irq``, ``pready``, ``pslverr``, ``fn_rdata`` and
+       ``prdata`` must be known and idle, 97 register reads must return the
+       specification's reset values (``STATUS`` bit 5 not compared), and a
+       write to each memory in the first cycle after the reset must read back
+   * - ``make mbist_seeds``
+     - the memory BIST's whole suite at both builds on the simulation seeds
+       2 to 11, each seed changing the initial state of every flop and the
+       testbench's own random choices, and 200 random cases from
+       ``dv/model/mb_random.py`` on seeds 1,000 to 1,199 at both builds, each
+       checked against the model. The random cases cover every mode, both
+       orders, every background mask, built-in and random tables with
+       pauses, program errors, every fault type, repairs loaded over APB,
+       traffic on unselected memories, aborts and each reset in a run. They
+       have no power-on run and no resets that meet, which the directed
+       cases cover
    * - ``make lbist_long``
      - the controller's phase of 2^24 patterns at M = 4 (L = 1, W = 16),
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran ``make synth GD_TOP=gd_mbist``,
-``make gls`` (both netlists) and ``make lbist_long``, and each passed. ``make
-pnr`` ran ``gd_codec`` at M = 4 on the current RTL, which passed, and
-``gd_lbist`` at M = 9, whose detailed routing was stopped twice, so that run
-did not finish (see the README's known issues). The codec's ``make synth``
-and ``make crosscheck`` and the controller's ``make synth`` were not run
-again, because their RTL did not change. The earlier passing layouts of the
-codec's units stand, for the same reason. The memory BIST has no layout or
-gate-level run.
+For this state of the design we ran ``make pnr PNR_RUNS=gd_lbist:9``, which
+passed, ``make gls`` (all three netlists, on the current RTL) and ``make
+mbist_seeds``, and each passed. ``make pnr`` has not run ``gd_mbist``, so the
+memory BIST has no layout. The codec's ``make synth``, ``make crosscheck`` and
+layouts, and the controller's ``make synth`` and ``make lbist_long``, were not
+run again, because their RTL did not change, and their earlier results stand.
+``make synth GD_TOP=gd_mbist`` was not run again either: the memory BIST's
+RTL changed only in the power-on flag's reset and one removed port.
 
 Logic BIST controller
 ---------------------
@@ -721,6 +767,12 @@ compute their expectations from the specification's rules with a schedule of
 their own.
 
 ``dv/mbist/run.sh`` builds both sizes and runs every directed test and case.
+Besides the unit checkers, a checker bound to the ``gd_mbist`` top
+(``dv/sva/gd_mbist_chk.sv``) asserts in every simulation that while
+``mb_busy[k]`` is high, memory k's storage pins carry exactly the test
+operation of two cycles earlier and its spare rows change only by a test
+write, and that the pins of a memory not under test carry exactly its
+functional request.
 
 .. list-table::
    :header-rows: 1
@@ -750,7 +802,11 @@ their own.
      - ``mb1_poweron``, ``mb1_restart``, ``mb1_auto_late``,
        ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause``,
        ``mb3_extend``, ``mb3_fresh``, ``mb3_cut``, ``mb5_preset`` and the
-       model cases of the same names
+       model cases of the same names, and the cases ``mb6_*`` and ``mb7_*``
+       of the power-on flag: a register reset after, in, at the end of and
+       before a power-on run, resets that meet or just miss each other, an
+       abort in the drain of a run that a register reset aborted, a start cut
+       by a register reset, and ``mb_auto`` rising after a software run
 
 The analyzer has a unit testbench (``dv/unit/mb_bira/``) at ADDR_W = 11 and 5.
 Its generator writes more than 12,000 fail streams a size on a fixed seed,

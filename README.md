@@ -15,11 +15,11 @@ a 64-bit MISR and compared with a golden signature per phase, from a program
 of phase records in one SRAM macro. `gd_chain_mux` gives the chains to one
 block or the other.
 
-This state is release 1.0 of the codec and of the logic BIST controller. The
-controller passed its gate-level run and its long phase, and its layout, which
-was stopped twice in detailed routing, is listed as a known issue. The memory
-BIST is complete at the RTL and tested against its model, and is not released
-until its layout and gate-level runs. The known issues at the end list what
+This state is release 1.0 of the codec and of the logic BIST controller, and
+both have passed their layout, gate-level and long runs. The memory BIST is
+complete at the RTL, tested against its model on eleven seeds and random
+cases, proved to keep functional writes out of a memory under test, and has
+passed its gate-level run. It is not released until its layout has passed. The known issues at the end list what
 each leaves open.
 
 The third block is the memory BIST and repair engine `gd_mbist` of the
@@ -178,14 +178,15 @@ make lint test elab coverage mutants
 | `make lint` | Verilator `-Wall` and slang on both builds of `gd_codec`, `gd_lbist` and `gd_mbist`, checkers included, and of `gd_chain_mux`, and the Verible format check of every RTL and include file |
 | `make test` | the three header compile checks and `dv/run_tests.py`: the codec's model-generated vector tests, directed tests and unit testbenches, the controller's tests (`dv/lbist/run.sh`) and system test (`dv/lbist/system/run.sh`), the memory BIST's tests (`dv/mbist/run.sh`) and analyzer unit test (`dv/unit/mb_bira/run.sh`), and the models' self-checks, on the testbenches built with coverage |
 | `make elab` | Yosys reads both builds of the three tops and fails on any latch, loop, undriven or multiply driven net |
-| `make formal` | exact diagnosis and sequencer proofs of the codec, the ownership proof and X-mask miter of the controller at `M = 4`, and the memory BIST's analyzer, column shifter and ownership proofs at its reduced build |
+| `make formal` | exact diagnosis and sequencer proofs of the codec, the ownership proof and X-mask miter of the controller at `M = 4`, and the memory BIST's analyzer, column shifter and collar ownership proofs and the ownership proof of its whole top at its reduced build |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run over the three file lists, 90% required |
 | `make mutants` | the 60 one-line faults of `dv/mutants/table.csv`, each against its test |
 | `make crosscheck` | galois decodes every single and double failure at `M = 9` and checks the decoder's records (not in CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 at 2.78 ns, and a per-unit count (not in CI); `make synth GD_TOP=gd_lbist` and `make synth GD_TOP=gd_mbist` do the same for the controller and the memory BIST |
 | `make pnr` | layout of the runs listed below (not in CI) |
-| `make gls` | the `M = 4` netlists of the codec and the controller each run a top-level test and leave reset from X (not in CI) |
+| `make gls` | the `M = 4` netlists of the codec and the controller and the reduced-build netlist of the memory BIST each run a top-level test and leave reset from X (not in CI) |
 | `make lbist_long` | the controller's phase of 2^24 patterns, where `PATTERN` wraps (not in CI) |
+| `make mbist_seeds` | the memory BIST's suite on ten more seeds at both builds and 200 random cases against the model (not in CI) |
 
 A single test or group runs with `python3 dv/run_tests.py NAME...`, and
 `--m 4` selects the reduced build. The controller's tests run alone with
@@ -204,6 +205,8 @@ config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`):
   placed and routed together
 - `gd_lbist` at `M = 9`, the whole controller with its macro, because it is
   below 40,000 cells
+- `gd_mbist` at `NMEM = 4`, `ADDR_W = 11`, the whole block with its four
+  macros, because it is below 40,000 cells
 - `gd_diag_decoder` at `M = 9`, with its 64 branches and the cube logic
 - `gd_dict_store` at `M = 9`, with two macros and the 511-bit read-to-queue
   path
@@ -284,7 +287,7 @@ The logic BIST controller at `M = 9`:
 | STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it and with a stuck acknowledge, at both sizes | `make test` (`status_walk`) |
 | phase of 2^24 patterns, `PATTERN` wrapping, `M = 4` | passes, 44 min 26 s wall time of which 40 min 27 s simulation, beside layout runs | `make lbist_long` |
 | gate-level, `M = 4` netlist | 7,306 cells with one macro. `m4_masks_cadence_3` (weights, a phase mask, masked cells and a failing compare) equal to the model's on every shift, request and end clock and in both signatures. From X, the control outputs known and idle on the 266 clocks after an 8-clock reset, 25 register reads equal to the reset values (2 min 27 s from an empty folder) | `make gls` |
-| layout at `M = 9`, whole | not finished: 37,067 cells and one macro at 43% of 19,818 µm² after global routing, worst setup slack +692 ps (WC) and hold slack +31 ps (BC) after global routing, no negative slack at either corner; detailed routing stopped twice (see the known issues) | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
+| layout at `M = 9`, whole | 46,009 cells and one macro at 43.4% of 19,818 µm², every net routed, no DRC violation, setup slack +743 ps (WC) and +1,248 ps (BC), hold slack +33 ps (WC) and +14 ps (BC), 164.7 min of flow steps on eight threads, peak memory 17.6 GiB | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
 
 Its cells and flops per unit, from the hierarchical synthesis (41,286 cells
 in all):
@@ -309,6 +312,10 @@ build:
 | functional port | read data two clocks after the request, one access per clock, with and without repair, and traffic on unselected memories undisturbed through whole runs | `make test` (`fn_unselected`, `r_traffic_unselected`, `mb5_preset`) |
 | redundancy analyzer | 12,012 fail streams per size at one word per clock, outcome and solution equal to the model's and to a second analyzer, repairable exactly when the brute-force search finds a repair | `make test` (`unit_mb_bira`) |
 | analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
+| ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
+| the same at both builds in simulation | never violated in any test | `make test` (`dv/sva/gd_mbist_chk.sv`) |
+| the suite on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth of them at the full build | 1,840 passed, 0 failed (1,640 suite runs and 200 random cases), 49 min 23 s with two simulations at a time beside the controller's layout | `make mbist_seeds` |
+| gate-level, reduced build | 19,277 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
 | cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
 
@@ -374,16 +381,6 @@ The codec:
 
 The logic BIST controller:
 
-- `gd_lbist` has no finished layout. `make pnr PNR_RUNS=gd_lbist:9` placed
-  it, built its clock tree and routed it globally with no negative slack at
-  either corner (setup +692 ps at WC, hold +31 ps at BC), and was stopped
-  twice in detailed routing. The first run was stopped at 10% of the first
-  pass, after 20 minutes, so that the codec's layout beside it would not run
-  out of memory (the two routers needed about 21 GiB together). The second,
-  resumed from the global route, was stopped at 40% of its first pass so that
-  the CI run of this state could have a quiet host. After these two attempts
-  the miss is listed here with the global-route figures. The run needs the
-  host to itself for about two hours.
 - Its ownership proof is bounded at depth 60 at `M = 4`. The X-mask miter is
   bounded at depth 58 and covers one phase of one pattern with L = 2, with
   the chain count, the phase mask and two cell entries free. It has no
@@ -412,17 +409,20 @@ The logic BIST controller:
 
 The memory BIST and repair engine, which is not released:
 
-- It has no layout and no gate-level run. `make synth GD_TOP=gd_mbist` gives
-  37,429 cells with four macros, above the architecture's estimate of about
-  22,000 but below the 40,000 up to which a block is laid out whole, so it is
-  to be laid out whole. The six analyzers of each memory are the largest part
-  (about 4,600 cells a memory).
-- The proof that no functional write reaches a memory under test is made on
-  the collar, whose ownership input is `mb_busy[k]` at the top, not on the
-  whole block. The analyzer proof holds for the reduced build's eight rows.
+- It has not been laid out. `make pnr PNR_RUNS=gd_mbist:4` is set up but has
+  not run, because the controller's layout needed the host to itself and two
+  layouts never route together. `make synth GD_TOP=gd_mbist` gives 37,429
+  cells with four macros, above the architecture's estimate of about 22,000
+  but below the 40,000 up to which a block is laid out whole. The six
+  analyzers of each memory are the largest part (about 4,600 cells a memory).
+- The whole-top ownership proof is made at the reduced build. That the pins
+  of a memory not under test carry exactly its functional request is
+  checked in simulation only. The analyzer proof holds for the reduced
+  build's eight rows.
 - The testbench replaces the reduced build's storage array (`gd_mb_array`)
   by its own fault-injecting model, so that file is simulated only through
-  lint and elaboration and is excluded from coverage and from the mutant draw.
+  lint, elaboration and the whole-top proof, and is excluded from coverage
+  and from the mutant draw. The gate-level run leaves it a black box.
 - The model and the testbench share one written set of fault semantics, so
   a reading of a fault type that both took from it is not checked twice.
   Neither writer read the RTL.
@@ -433,6 +433,19 @@ The memory BIST and repair engine, which is not released:
   recorded at the end of that cycle.
 - `mb_auto` is sampled as a synchronous input. A strap or an output of the
   safety manager on `clk` needs no synchronizer; any other source does.
+  The power-on flag waits while `mb_auto` is low, so a later rise starts the
+  power-on run then, as the specification gives.
+- A reset of both domains is any rising edge of `clk` at which both reset
+  pins are low, so a functional and a register reset that overlap by one
+  cycle clear the live repair sets and, with `mb_auto` high, start a power-on
+  run. This is specified and tested (`mb7_meet_*`), and the integrator keeps
+  the two reset sources apart where that is not wanted.
+- Resets that meet while a run is active, a functional reset in the drain of
+  a run that a register reset aborted, and `STATUS` bits 6 and 7 in that
+  drain are specified but not tested, because the model refuses the first
+  two and the cases mask the bits.
+- The random cases of `make mbist_seeds` have no power-on run and no resets
+  that meet. The directed cases cover both.
 - The analyzer's unit test keeps at least six cycles between the start of an
   analysis and its first fail word, which is the closest the block can bring
   them. A single run with no gap passed on 3,000 streams and is not in CI.
@@ -441,4 +454,5 @@ The memory BIST and repair engine, which is not released:
   no test at the ports or registers can see them. They are killed by the
   sequencer checker's assertion that the counters read as reset until the
   first start.
-- The tests run on one seed.
+- CI runs the suite on one seed. `make mbist_seeds` runs it on ten more and
+  200 random cases, outside CI.
