@@ -459,6 +459,9 @@ def unit_tests(script, args):
     if args.coverage:
         env = dict(os.environ, BUILD=os.path.join(COVERAGE, "unit_" + unit),
                    COVERAGE_DATA=os.path.join(COVERAGE, "data"))
+    # The memory BIST's suite ends last, so it takes half the jobs for its simulations.
+    if unit == "mbist" and "MBIST_JOBS" not in os.environ:
+        env = dict(env or os.environ, MBIST_JOBS=str(max(2, args.jobs // 2)))
     timeout = args.timeout * UNIT_TIMEOUT_SCALE.get(unit, 1)
     code, seconds = run(["bash", script], log, timeout, env)
     results = []

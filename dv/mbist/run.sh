@@ -157,13 +157,13 @@ build_one() {
   } >"$build/$size.build.log" 2>&1
 }
 
+# Both sizes build beside each other and beside the model writing the case
+# files, because those three steps take most of the time before the first test.
 declare -A build_ok
+declare -A build_job
 for size in $builds; do
-  if build_one "$size"; then
-    build_ok[$size]=1
-  else
-    build_ok[$size]=0
-  fi
+  build_one "$size" &
+  build_job[$size]=$!
 done
 
 # CASES
@@ -209,6 +209,14 @@ if [ ${#case_files[@]} -gt 0 ]; then
   generate_cases "${case_files[@]}"
   gen_code=$?
 fi
+
+for size in $builds; do
+  if wait "${build_job[$size]}"; then
+    build_ok[$size]=1
+  else
+    build_ok[$size]=0
+  fi
+done
 
 # Prints one line per case: name, test.
 case_list=$(python3 - "${case_files[@]}" <<'PYTHON'
