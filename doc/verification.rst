@@ -529,7 +529,9 @@ controller starts from the objects and vectors of its test on the unmutated
 copy, so only the C++ that the fault changes is recompiled, and its test stops
 at the first failure. The memory BIST's scripts do the same, and also reuse
 the case files and the analyzer's fail streams when the model is unchanged.
-The formal
+The memory BIST's
+two testbenches build side by side while the model writes the case files, and
+its suite, which ends last, gets half the jobs of ``make test``. The formal
 tasks run side by side, and ``.ci/run`` runs them beside the other targets.
 
 .. list-table::
@@ -538,7 +540,9 @@ tasks run side by side, and ``.ci/run`` runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 41 min 2 s with nothing else running
+     - 30 min 20 s with nothing else running: ``make lint test elab
+       coverage`` about 16 min 30 s, ``make mutants`` 13 min 46 s, and
+       ``make formal`` beside them in about 16 min
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)
