@@ -11,9 +11,8 @@ from the stream of failing words while the test runs, the solution is staged,
 and a second pass tests the memory through it. The repair registers survive
 the functional reset and are read and written over APB.
 
-This document is the reference for the testbench and the Python model. Cycles
-are numbered as in the other GD blocks: a register written at the end of
-cycle t shows its new value in cycle t + 1. A transfer's access phase is the
+Cycles are numbered as in the other GD blocks: a register written at the end
+of cycle t shows its new value in cycle t + 1. A transfer's access phase is the
 cycle in which ``psel``, ``penable`` and ``pready`` are high.
 
 Builds
@@ -42,7 +41,8 @@ Builds
      - a flop array of 32 words of 39 bits per memory, behind the same wrapper
 
 ``NMEM`` may be 1 to 8. The register map has room for eight memories in every
-build.
+build. ``ADDR_W`` = 11 selects the macro, and every other width selects the
+flop array. Only the two builds above are tested.
 
 Ports of gd_mbist
 -----------------
@@ -166,11 +166,10 @@ that is not cycle t + 2 of an accepted read.
 
 An access is dropped when ``mb_busy[k]`` is high in cycle t: nothing is
 written, its read returns 0 in cycle t + 2, and ``ERR`` bit 8 + k reads 1 from
-cycle t + 2. An
-access is ignored without an error when the functional domain is in reset in
-cycle t. A read whose data would leave in a cycle t + 2 in which the
-functional domain is in reset returns 0, because the output register is
-reset.
+cycle t + 2. An access is ignored without an error when the functional domain
+is in reset in cycle t. A read whose data would leave in a cycle t + 2 in
+which the functional domain is in reset returns 0, because the output register
+is reset.
 
 The macros and the spare rows hold data and are never reset. Their contents
 are undefined at power-up. A run overwrites the selected memories, and a run
@@ -358,9 +357,8 @@ is active. If the run has not ended by cycle A + 1, no operation is issued
 from cycle A + 2, the run ends in cycle E = A + 7 as aborted, and nothing is
 written to the live sets. A repair run whose raw pass has not ended by cycle
 A + 1 stages nothing, and its outcomes read 0. The run reads done, aborted and
-not passed. A run
-whose end cycle is A + 1 or earlier ends as it would have, and the abort has
-no effect. An abort while no run is active has no effect.
+not passed. A run whose end cycle is A + 1 or earlier ends as it would have,
+and the abort has no effect. An abort while no run is active has no effect.
 
 Errors
 ------
@@ -373,11 +371,14 @@ A start is refused as a program error when, in cycle S:
   march element with m of 0 or 7, or a pause with k above 24.
 
 A refused start sets ``ERR`` bit 0 in cycle S + 1 and changes nothing else: no
-run begins and the results keep their values.
+run begins and the results keep their values. Its transfer completes without
+PSLVERR.
 
 Errors of the functional ports are described above. ``ERR`` bits are sticky
 and cleared by writing 1. An error event and a clear of the same bit in one
-cycle leave it set.
+cycle leave it set. An error event is lost when the first cycle in which its
+bit would read 1 (t + 2 for a dropped access, S + 1 for a program error) falls
+in a register reset.
 
 Redundancy analysis
 -------------------
@@ -478,7 +479,8 @@ transfer takes two cycles.
        flag, [6] the current or last run was the power-on run, [7] the run is
        in its verify pass (from cycle S + 2 of a verify run, and from cycle
        E + 1 of the raw pass of a repair run that goes on to its verify pass,
-       to the run's end E)
+       to the run's end E). 0x20 after a reset of both domains, and a register
+       reset alone keeps bit 5
    * - 0x014
      - ``ERR``
      - W1C
@@ -529,12 +531,14 @@ transfer takes two cycles.
      - ``MEM_REPAIR_ROWS``
      - RW
      - live set: [ADDR_W-3:0] row 0, [15] row 0 valid, [ADDR_W+13:16] row 1,
-       [31] row 1 valid (0)
+       [31] row 1 valid (0 after a reset of both domains, kept by a register
+       reset alone)
    * - 0x124 + 0x40 k
      - ``MEM_REPAIR_COLS``
      - RW
      - live set: [5:0] column 0, [7] column 0 valid, [13:8] column 1, [15]
-       column 1 valid (0)
+       column 1 valid (0 after a reset of both domains, kept by a register
+       reset alone)
 
 The registers of memory k are listed for k from 0 to 7. For k at or above
 ``NMEM`` they read 0 and writes are ignored without error.
@@ -568,8 +572,9 @@ Interrupt
 ~~~~~~~~~
 
 ``irq`` leaves a flop and follows ``IRQ_STATUS`` one cycle later. It is high
-while any bit of ``IRQ_STATUS`` is set. Software clears it by clearing the
-enable, the ``ERR`` bit or, for done, by the next start.
+while any bit of ``IRQ_STATUS`` is set, and low while the register domain is in
+reset. Software clears it by clearing the enable, the ``ERR`` bit or, for done,
+by the next start.
 
 Power-on run
 ------------
@@ -622,11 +627,11 @@ after it is served. A start in the first cycle after it is accepted. A start
 whose cycle S + 1 falls in the reset begins no run and clears no result, and
 the run reads done, aborted and not passed from cycle S + 2.
 
-``presetn`` alone returns the registers, ``ERR``, the results, the outcomes
-and the solution to their reset values. The power-on flag keeps its value. A
-running test is aborted as by ``CTRL``, with cycle A the cycle before the
-first cycle R of the reset, with one difference: a run whose end cycle E is R
-is cut as well, because its outcomes are reset before its staged sets would be
+``presetn`` alone returns the registers, ``ERR``, the results, the outcomes and
+the solution to their reset values. The power-on flag keeps its value. A
+running test is aborted as by ``CTRL``, with cycle A the cycle before the first
+cycle R of the reset, with one difference: a run whose end cycle E is R is cut
+as well, because its outcomes are reset before its staged sets would be
 written, so nothing is written to the live sets and the power-on flag stays
 set. A ``CTRL`` abort accepted while a run that a register reset aborted still
 drains has no further effect, and the power-on flag stays set. In that drain
@@ -634,9 +639,12 @@ drains has no further effect, and the power-on flag stays set. In that drain
 and 6 read 0. A functional reset in the drain ends the run at once, as in any
 run. A start whose cycle S + 1 falls in the register reset begins no run. The
 reset writes no result, so the results read as never run until the next start.
-A transfer whose access phase finds the register domain in reset completes
-with PSLVERR, reads 0 and has no effect. Functional accesses of memories that
-are not under test continue through it, and every live set keeps its value.
+From cycle E + 1 of a run that a register reset aborted or cut, ``STATUS`` bits
+1 to 4 and 6 stay 0 and ``mb_done`` and ``mb_pass`` stay low until the next
+start. A transfer whose access phase finds the register domain in reset
+completes with PSLVERR, reads 0 and has no effect. Functional accesses of
+memories that are not under test continue through it, and every live set keeps
+its value.
 
 The live repair sets are cleared, and the power-on flag is set, only when
 ``rst_n`` and ``presetn`` are asserted together, that is, when both pins are
@@ -656,7 +664,8 @@ Requests that meet
   and by the reset of both domains.
 - A start and a reset: a start while either domain is in reset is refused. A
   functional reset in cycle S + 1 ends the new run as above.
-- An abort and the end of a run: see Abort.
+- An abort and the end of a run: a run whose end cycle is A + 1 or earlier
+  ends as it would have, and the abort has no effect.
 - The power-on start and a software start in one cycle: the power-on start is
   taken.
 - An ``ERR`` event and its clear in one cycle: the bit stays set.
