@@ -185,11 +185,11 @@
 /* RESET VALUES */
 #define GD_MBIST_MODE_RESET         0x00000110u
 #define GD_MBIST_SELECT_RESET       0x00000000u
-#define GD_MBIST_STATUS_RESET       0x00000020u
+#define GD_MBIST_STATUS_RESET       0x00000020u  /* both domains, a register reset alone keeps bit 5 */
 #define GD_MBIST_ERR_RESET          0x00000000u
 #define GD_MBIST_IRQ_EN_RESET       0x00000000u
 #define GD_MBIST_ELEM_RESET         0x00000000u
-#define GD_MBIST_REPAIR_RESET       0x00000000u
+#define GD_MBIST_REPAIR_RESET       0x00000000u  /* both domains, a register reset alone keeps the sets */
 
 /* FULL BUILD */
 #define GD_MBIST_FULL_NMEM     4u
