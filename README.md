@@ -19,8 +19,8 @@ This state is release 1.0 of the codec and of the logic BIST controller, and
 both have passed their layout, gate-level and long runs. The memory BIST is
 complete at the RTL, tested against its model on eleven seeds and random
 cases, proved to keep functional writes out of a memory under test, and has
-passed its gate-level run. It is not released until its layout has passed. The known issues at the end list what
-each leaves open.
+passed its gate-level run. It is not released until its layout has passed. The
+known issues at the end list what each leaves open.
 
 The third block is the memory BIST and repair engine `gd_mbist` of the
 processor's line-buffer SRAMs. It contains the line buffers themselves, each a
@@ -126,7 +126,7 @@ The memory BIST and repair engine:
   down, and pauses of 2^k clocks up to k = 24) or the built-in March C−, four
   data backgrounds, fast-column and fast-row orders
 - test, repair and verify modes at one operation per clock on every selected
-  memory, with one idle clock per table entry and no other
+  memory, with one idle clock per table entry and no other within a pass
 - six redundancy analyzers per memory, one per order of the four spares, one
   fail word per clock with no stall, which start from the live repair set or
   empty
@@ -151,7 +151,7 @@ The memory BIST and repair engine:
 | `dv/unit/` | unit testbenches of the front end with the index decoder, of the diagnosis decoder with the galois cross-check, and of the redundancy analyzer |
 | `dv/formal/` | SymbiYosys proofs at the reduced sizes |
 | `dv/mutants/` | the mutant table and its scripts |
-| `dv/gls/` | gate-level runs of the `M = 4` netlists |
+| `dv/gls/` | gate-level runs of the codec's and the controller's `M = 4` netlists and of the memory BIST's reduced-build netlist |
 | `dv/tests/cases/` | test cases (model inputs), the controller's in `lbist/`, the memory BIST's in `mbist/` |
 | `dv/models/` | simulation models of the ASAP7 `fakeram7_256x256` and `fakeram7_2048x39` macros |
 | `doc/` | interface specifications of the codec (`interface.rst`), the controller (`lbist_interface.rst`) and the memory BIST (`mbist_interface.rst`), architecture, verification plan, design review |
@@ -164,9 +164,11 @@ SymbiYosys with yices and boolector, eqy, Python 3 with `galois`, `numpy` and
 `pytest`, and for synthesis, layout and the gate-level runs the OpenROAD flow
 scripts in `$FLOW_HOME` and Icarus Verilog. `.ci/run` installs make, gcc,
 Python and the Python packages, and fails if one of the HDL tools is missing
-from `PATH`, because Debian has no slang and its Yosys lacks `read_slang`. The test command, which `.ci/run` calls after installing the Python
-packages, is the following. `.ci/run` starts `make formal` in the background,
-runs the other targets beside it and fails if either part fails.
+from `PATH`, because Debian has no slang and its Yosys lacks `read_slang`.
+
+The test command, which `.ci/run` calls after installing the Python packages,
+is the following. `.ci/run` starts `make formal` in the background, runs the
+other targets beside it and fails if either part fails.
 
 ```
 make formal
@@ -194,12 +196,12 @@ A single test or group runs with `python3 dv/run_tests.py NAME...`, and
 build. The memory BIST's run with `bash dv/mbist/run.sh [NAME...]`, and
 `MBIST_BUILDS=reduced` selects its reduced build.
 
-The codec's full build synthesizes to about 84,000 cells with two macros, above the
-40,000 cells up to which a block is laid out whole, so `make pnr` lays out the
-whole block at the reduced size and, at full size, the units whose logic
-widens with the chain count. It
-runs the stock OpenROAD flow on ASAP7 at 2.78 ns, WC and BC corners, from one
-config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`):
+The codec's full build synthesizes to about 84,000 cells with two macros,
+above the 40,000 cells up to which a block is laid out whole, so `make pnr`
+lays out the whole block at the reduced size and, at full size, the units
+whose logic widens with the chain count. It runs the stock OpenROAD flow on
+ASAP7 at 2.78 ns, WC and BC corners, from one config (`syn/config.mk`) and one
+SDC (`syn/constraint.sdc`):
 
 - `gd_codec` at `M = 4` (15 chains, one macro), every unit and the macro
   placed and routed together
@@ -307,7 +309,7 @@ build:
 
 | result | figure | measured by |
 | --- | --- | --- |
-| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in every case at both builds | `make test` (`dv/mbist/run.sh`) |
+| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in each of the 114 cases at its own build (84 reduced, 30 full), and in the testbench's own schedule in the 25 directed tests at both builds | `make test` (`dv/mbist/run.sh`) |
 | March C−, one background, one pass, 2,048 words | 10 × 2,048 operations on consecutive clocks inside each element, one idle clock per entry, the run ending at S + 20,493 as the model gives | `make test` (`f_march_c_target`) |
 | functional port | read data two clocks after the request, one access per clock, with and without repair, and traffic on unselected memories undisturbed through whole runs | `make test` (`fn_unselected`, `r_traffic_unselected`, `mb5_preset`) |
 | redundancy analyzer | 12,012 fail streams per size at one word per clock, outcome and solution equal to the model's and to a second analyzer, repairable exactly when the brute-force search finds a repair | `make test` (`unit_mb_bira`) |
@@ -410,34 +412,36 @@ The memory BIST and repair engine, which is not released:
 - It has not been laid out. `make pnr PNR_RUNS=gd_mbist:4` is set up but has
   not run, because the controller's layout needed the host to itself and two
   layouts never route together. `make synth GD_TOP=gd_mbist` gives 37,429
-  cells with four macros, above the architecture's estimate of about 22,000
-  but below the 40,000 up to which a block is laid out whole. The six
-  analyzers of each memory are the largest part (about 4,600 cells a memory).
+  cells with four macros, below the 40,000 up to which a block is laid out
+  whole. The six analyzers of each memory are the largest part (about 4,600
+  cells a memory).
 - The whole-top ownership proof is made at the reduced build. That the pins
   of a memory not under test carry exactly its functional request is
   checked in simulation only. The analyzer proof holds for the reduced
   build's eight rows.
 - The testbench replaces the reduced build's storage array (`gd_mb_array`)
-  by its own fault-injecting model, so that file is simulated only through
-  lint, elaboration and the whole-top proof, and is excluded from coverage
-  and from the mutant draw. The gate-level run leaves it a black box.
+  by its own fault-injecting model, so that file is checked only by lint,
+  elaboration and the column-shifter and whole-top proofs, and is excluded
+  from coverage and from the mutant draw. The gate-level run leaves it a
+  black box.
 - The model and the testbench share one written set of fault semantics, so
   a reading of a fault type that both took from it is not checked twice.
-  Neither writer read the RTL.
+  The model and the tests were written from the specification without the
+  RTL.
 - The macros and spare rows are not reset, so the model refuses a case that
   reads a spare word no access has written in the run.
 - A functional access dropped in a run's end cycle sets its error bit but does
   not fail the run, as the specification gives, because the result is
   recorded at the end of that cycle.
 - `mb_auto` is sampled as a synchronous input. A strap or an output of the
-  safety manager on `clk` needs no synchronizer; any other source does.
-  The power-on flag waits while `mb_auto` is low, so a later rise starts the
-  power-on run then, as the specification gives.
+  safety manager on `clk` needs no synchronizer, and any other source must
+  be synchronized to `clk`. The power-on flag waits while `mb_auto` is low,
+  so a later rise starts the power-on run then, as the specification gives.
 - A reset of both domains is any rising edge of `clk` at which both reset
   pins are low, so a functional and a register reset that overlap by one
   cycle clear the live repair sets and, with `mb_auto` high, start a power-on
-  run. This is specified and tested (`mb7_meet_*`), and the integrator keeps
-  the two reset sources apart where that is not wanted.
+  run. This is specified and tested (`mb7_meet_*`). Where that is not
+  wanted, the two reset sources must be kept apart.
 - Resets that meet while a run is active, a functional reset in the drain of
   a run that a register reset aborted, and `STATUS` bits 6 and 7 in that
   drain are specified but not tested, because the model refuses the first
