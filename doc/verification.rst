@@ -276,18 +276,18 @@ specification's shift and request rules.
 Cover points
 ------------
 
-The codec's cover points are ``cover property`` statements in a checker
-bound into ``gd_codec`` (``dv/tb/gd_tb_cover.sv``), listed below, and four in
-the unit checkers ``gd_shift_seq_chk`` (three) and ``gd_capture_hs_chk`` (one)
-in ``dv/sva/``. The controller's cover points are in its bound checkers and
-are listed in a second table. They count in the coverage run, which builds
-every testbench with line and user coverage, runs the whole suite and merges
-the data. A point is counted once per source file and label, so
-``gd_capture_hs_chk``, which is bound into both tops, adds one point. Every
-point must be hit at least once, and a point that the suite does not reach is
-reported as a failure, never dropped. A group below is written as one
-statement per member, because a cover statement in a generate loop is counted
-as a single point.
+The codec's cover points are ``cover property`` statements in a checker bound
+into ``gd_codec`` (``dv/tb/gd_tb_cover.sv``), listed below, and four in the
+unit checkers ``gd_shift_seq_chk`` (three) and ``gd_capture_hs_chk`` (one) in
+``dv/sva/``. The controller's cover points are in its bound checkers and are
+listed in a second table, and the memory BIST's in a third, in its own section
+below. They count in the coverage run, which builds every testbench with line
+and user coverage, runs the whole suite and merges the data. A point is
+counted once per source file and label, so ``gd_capture_hs_chk``, which is
+bound into both tops, adds one point. Every point must be hit at least once,
+and a point that the suite does not reach is reported as a failure, never
+dropped. A group below is written as one statement per member, because a cover
+statement in a generate loop is counted as a single point.
 
 .. list-table::
    :header-rows: 1
@@ -395,16 +395,18 @@ and in the system test, and ``gd_chain_mux_chk`` in the system test.
 
 The coverage run is started with ``python3 dv/run_tests.py --coverage``
 (``--details`` lists every line and arm not covered). It builds into
-``build/cov/`` and adds the unit testbenches, the controller's testbench and
-the system test, which write their own data when ``COVERAGE_DATA`` names a
-folder. ``dv/coverage_report.py`` then counts the lines and the branch arms
-(if and else, case items, both arms of ``?:``) of every file of
-``rtl/gd_codec.f`` and ``rtl/gd_lbist.f``. A line or arm counts as covered if
-any instance of its module reaches it in any of the merged runs. The run fails
-below 90 % of lines or of arms in total, on a missed cover point, on data it
-cannot parse and on a file without data. An exclusion in
-``dv/coverage_exclusions.txt`` names a file, a line, a range or a pattern and
-gives its reason, and an exclusion that matches nothing also fails the run.
+``build/cov/`` and adds the unit testbenches, the controller's testbench, the
+system test and the memory BIST's testbench at both builds, which write their
+own data when ``COVERAGE_DATA`` names a folder. ``dv/coverage_report.py`` then
+counts the lines and the branch arms (if and else, case items, both arms of
+``?:``) of every file of ``rtl/gd_codec.f``, ``rtl/gd_lbist.f`` and
+``rtl/gd_mbist.f``, of which ``rtl/gd_mb_array.v`` is excluded whole because
+the testbench replaces it. A line or arm counts as covered if any instance of
+its module reaches it in any of the merged runs. The run fails below 90 % of
+lines or of arms in total, on a missed cover point, on data it cannot parse
+and on a file without data. An exclusion in ``dv/coverage_exclusions.txt``
+names a file, a line, a range or a pattern and gives its reason, and an
+exclusion that matches nothing also fails the run.
 
 Formal proofs
 -------------
@@ -529,10 +531,10 @@ controller starts from the objects and vectors of its test on the unmutated
 copy, so only the C++ that the fault changes is recompiled, and its test stops
 at the first failure. The memory BIST's scripts do the same, and also reuse
 the case files and the analyzer's fail streams when the model is unchanged.
-The memory BIST's
-two testbenches build side by side while the model writes the case files, and
-its suite, which ends last, gets half the jobs of ``make test``. The formal
-tasks run side by side, and ``.ci/run`` runs them beside the other targets.
+The memory BIST's two testbenches build side by side while the model writes
+the case files, and its suite, which ends last, gets half the jobs of ``make
+test``. The formal tasks run side by side, and ``.ci/run`` runs them beside
+the other targets.
 
 .. list-table::
    :header-rows: 1
@@ -634,6 +636,9 @@ CI run allows or needs the flow's PDK files.
        ``prdata`` must be known and idle, 97 register reads must return the
        specification's reset values (``STATUS`` bit 5 not compared), and a
        write to each memory in the first cycle after the reset must read back
+       on ``fn_rdata`` from a read in the next cycle and again from a read
+       after the register reads, so no access reached the storage while the
+       block stood idle. ``fn_rdata`` must be 0 in every other cycle
    * - ``make mbist_seeds``
      - the memory BIST's whole suite at both builds on the simulation seeds
        2 to 11, each seed changing the initial state of every flop and the
@@ -710,7 +715,7 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
        its edge
    * - registers
      - ``reg_reset``, ``reg_refused``, ``reg_w1c``, ``reg_irq``
-   * - review findings
+   * - polling, stuck handshakes and resets
      - ``lb1_poll``, ``lb1_reset_cut``, ``lb2_start_stuck``,
        ``lb2_capture_stuck``, ``lb4_reset_hs`` at latency 0, 1 and 20,
        ``lb4_limit_late``, ``lb4_midrun`` (a controller reset and a register
@@ -746,7 +751,7 @@ Memory BIST and repair engine
 -----------------------------
 
 The memory BIST is verified from ``doc/mbist_interface.rst`` alone, by a model
-and a testbench whose writers did not read the RTL. The model
+and tests written from the specification without the RTL. The model
 (``dv/model/mbist.py``) runs the element table, the backgrounds and both
 address orders on a faulty storage, and predicts the cycle, address and data
 of every access at the storage pins of every memory, the fail stream, the
@@ -793,8 +798,8 @@ functional request.
        live set extended by a later run, a fresh run, a repair loaded over APB
        and verified
    * - registers and errors
-     - ``reg_reset``, ``reg_refused``, ``err_w1c``, ``irq``, ``prog_errors``,
-       ``mb4_empty_fields``
+     - ``reg_reset``, ``reg_refused``, ``err_w1c``, ``err_drop_clear``,
+       ``irq``, ``prog_errors``, ``mb4_empty_fields``
    * - functional traffic
      - ``fn_unselected`` (traffic on unselected memories through a whole run),
        ``fn_dropped``, ``mb4_unselected``
@@ -802,7 +807,7 @@ functional request.
      - ``abort_passes``, ``abort_edges``, ``preset_run``, ``rst_traffic``,
        ``both_resets``, each reset alone in mid-run and in mid-traffic with an
        access in the first cycle after it ends
-   * - review findings
+   * - power-on and reset cases
      - ``mb1_poweron``, ``mb1_restart``, ``mb1_auto_late``,
        ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause``,
        ``mb3_extend``, ``mb3_fresh``, ``mb3_cut``, ``mb5_preset`` and the
@@ -828,11 +833,62 @@ the background formulas, both address orders, the column shifter for all 742
 skip sets, the analyzer against the brute force on 4,000 random streams, each
 fault type and the abort rule.
 
-The testbench's cover module (``dv/mbist/gd_mb_tb_cover.sv``) has 46 cover
-points: each mode, order and direction, each background and all four
-together, the built-in and a user table, six-operation elements, pauses,
-fresh and power-on runs, an abort in the raw pass, the verify pass, a pause,
-the gap between passes and at the run's end, each reset in a run, a pause and
-traffic, both resets together, a dropped access, a program error, each
-outcome, a bad verdict, passed and failed runs, and every fault type seen
-failing.
+The memory BIST's 92 cover points are in its bound checkers in ``dv/sva/``
+and in the testbench's cover module. With the codec's 48 and the controller's
+43 they make the 183 of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - points
+     - what they record
+   * - ``dv/mbist/gd_mb_tb_cover.sv``
+     - 46
+     - each mode, order and direction, each background and all four together,
+       the built-in and a user table, six-operation elements, pauses, fresh
+       and power-on runs, an abort in the raw pass, the verify pass, a pause,
+       the gap between passes and at the run's end, each reset in a run, a
+       pause and traffic, both resets together, a dropped access, a program
+       error, each outcome, a bad verdict, passed and failed runs, and every
+       fault type seen failing
+   * - ``gd_mb_seq_chk.sv``
+     - 10
+     - a completed run, a commit, a verify pass through the staged set, a
+       pause of more than one cycle, an abort in a march element, a pause,
+       the drain and at the staging cycle, an abort that meets the run's end,
+       and a second background
+   * - ``gd_mb_regs_chk.sv``
+     - 8
+     - a program error, an error event meeting its clear, a write refused
+       during a run, a refused ``MEM_REPAIR_COLS`` write, the power-on start,
+       a functional reset in a run, a rising pass and a rising ``irq``
+   * - ``gd_mb_bira_chk.sv``
+     - 6
+     - an order that fails, a four-entry set, an unrepairable stream, a word
+       with two uncovered columns, a repair on a live set and fail words on
+       consecutive clocks
+   * - ``gd_mb_collar_chk.sv``
+     - 6
+     - a dropped access, functional read data, a raw and a verify fail word,
+       a saturated fail count and fail words on consecutive clocks
+   * - ``gd_mb_ram_chk.sv``
+     - 5
+     - a spare row written and read, a repaired write with two skipped
+       columns, a read in the cycle after a write to the same address, and a
+       repaired read outside the spare rows that returns the word last
+       written through the column shifter
+   * - ``gd_mb_repair_chk.sv``
+     - 4
+     - a commit of a repair, a commit withheld for an unrepairable memory, a
+       verify pass through a staged set that differs from the live set and an
+       APB write that changes the live set
+   * - ``gd_mbist_chk.sv``
+     - 4
+     - a functional write to a busy memory, the same in the cycle of a test
+       write at the pins, a spare row written by a verify pass, and a run
+       ended by a functional reset
+   * - ``gd_mb_pattern_chk.sv``
+     - 3
+     - a fast-row down element, an inverted checkerboard operation and a
+       verify-pass operation
