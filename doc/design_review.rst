@@ -1,12 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second reading of the plan and the requirements
-added cases R-1 to R-6. Cases R-7 and R-8 were worked through when the
-read-hold flops were removed and the active-chain decode was shared. Those two
-changes had no review of their own. Every fix below is in the specification
+Before design work we worked concrete cases through the specification and
+recorded each fault that a case could show (DR-1 to DR-10). A second pass over
+the specification and the requirements added cases R-1 to R-6. Cases R-7 and
+R-8 were worked through when the read-hold flops were removed and the
+active-chain decode was shared. Every fix below is in the specification
 (``doc/interface.rst``), and each row names the test or run that covers it.
 Test names refer to case files in ``dv/tests/cases/`` and directed tests in
 ``dv/tb/``.
@@ -89,9 +88,9 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
      - ``rate_one_in_eight``, ``m4_rate_one_in_eight`` (drained during the
        run), ``rate_above``, ``queue_and_log_full``
    * - DR-9
-     - The funnel loop of the plan (length decode, compare, subtract, shift,
-       insert) was estimated at about 24 logic levels, 2.55 ns of the 2.78 ns
-       period before wires.
+     - The funnel loop as first designed (length decode, compare, subtract,
+       shift, insert) was estimated at about 24 logic levels, 2.55 ns of the
+       2.78 ns period before wires.
      - medium
      - Class lengths, compares and remainders are precomputed from registered
        state, and the decode only selects.
@@ -172,13 +171,11 @@ Test names refer to case files in ``dv/tests/cases/`` and directed tests in
 Logic BIST controller
 ---------------------
 
-The controller's plan was reviewed before design work by a reviewer who had
-only the requirements, the plan and the codec's rules it reuses (rows LB-1 to
-LB-4, all fixed in the plan). The specification written from the plan,
-``doc/lbist_interface.rst``, was then reviewed the same way, with the
-requirements and the plan (rows LB-5 to LB-11). Its fixes are in the
-specification. Case names refer to ``dv/tests/cases/lbist/`` and directed tests
-to ``dv/lbist/``.
+Cases LB-1 to LB-4 were worked through the controller's requirements and the
+codec rules it reuses before design work, and cases LB-5 to LB-11 through its
+specification, ``doc/lbist_interface.rst``, once it was written. Every fix is
+in the specification. Case names refer to ``dv/tests/cases/lbist/`` and
+directed tests to ``dv/lbist/``.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +240,7 @@ to ``dv/lbist/``.
      - medium
      - The specification requires the clock controller to be reset with both
        resets, as the codec's does.
-     - none, it is a rule for the integrator
+     - none, it is a rule for the system around the controller
    * - LB-6
      - A run ends at the limit with its request still raised. Software hands
        the chains to the codec, whose request the mux does not pass while
@@ -253,8 +250,9 @@ to ``dv/lbist/``.
        before the codec uses the clock controller again.
      - ``reg_refused``, ``lb2_capture_stuck``
    * - LB-7
-     - The plan asserts the resets asynchronously, the specification after
-       three clocks. With ``clk`` stopped at the reset, the outputs would hold.
+     - The first design asserted the resets asynchronously, the
+       specification after three clocks. With ``clk`` stopped at the reset,
+       the outputs would hold.
      - medium
      - No change. Assertion stays synchronous, as in the codec, so that neither
        domain sees the other half cleared. The specification requires ``clk``
@@ -291,15 +289,15 @@ to ``dv/lbist/``.
 Memory BIST and repair engine
 -----------------------------
 
-The engine's plan was reviewed before design work by a reviewer who had only
-the requirements and the plan, and who worked ordinary operation, limits,
-errors, mode changes and the budgets. The reviewer tried the six-order
-redundancy analyzer on a stuck column seen first, mixed row and column faults,
-words with two uncovered columns and faults in the spare columns, and found no
-fail stream that it misses. The clock counts and timing paths were recomputed
-and found sound, and the flop estimate was raised by about 400. Every fix
-below is in the plan and in ``doc/mbist_interface.rst``. Case names refer to
-``dv/tests/cases/mbist/``, played by ``dv/mbist/``.
+Cases MB-1 to MB-5 were worked through the engine's specification before
+design work, in ordinary operation, limits, errors, mode changes and the
+budgets. The six-order redundancy analyzer was tried on a stuck column seen
+first, mixed row and column faults, words with two uncovered columns and
+faults in the spare columns, and no fail stream was found that it misses. The
+clock counts and timing paths were recomputed and found sound. MB-6 came
+later and replaced the power-on rule of MB-1. Every fix below is in
+``doc/mbist_interface.rst``. Case names refer to ``dv/tests/cases/mbist/``,
+played by ``dv/mbist/``.
 
 .. list-table::
    :header-rows: 1
@@ -453,9 +451,8 @@ below is in the plan and in ``doc/mbist_interface.rst``. Case names refer to
        reset ends.
      - ``mb7_rst_cut_window``, ``mb6_rst_cut_full``
 
-The MB-6 change had a review of its own, by a reviewer who had not written
-it and who worked resets that meet, a register reset in each cycle around a
-run's end and a start, aborts in the drain and changes of ``mb_auto``. Its
-findings are MB-7 to MB-11. The reviewer also found that a register reset
-whose first cycle is S + 1 loses the start, which the specification now
-states (``mb7_start_lost``, ``mb7_poweron_lost``).
+MB-7 to MB-11 were found by working cases through the MB-6 change: resets
+that meet, a register reset in each cycle around a run's end and a start,
+aborts in the drain and changes of ``mb_auto``. The same cases showed that a
+register reset whose first cycle is S + 1 loses the start, which the
+specification now states (``mb7_start_lost``, ``mb7_poweron_lost``).
