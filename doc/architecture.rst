@@ -158,3 +158,93 @@ We chose these points of the design:
   raised request.
 - The results and the owned-run flag live in the register domain. A run that a
   register reset aborted writes nothing when it ends.
+
+Memory BIST and repair engine
+-----------------------------
+
+``gd_mbist`` is the third top. It contains the processor's line buffers and
+tests and repairs them in the field. It has its own file list
+(``rtl/gd_mbist.f``) and reuses the codec's reset synchronizer. Its ports,
+registers and schedule are specified in ``doc/mbist_interface.rst``.
+
+::
+
+   APB4 ◄─► gd_mb_regs ◄── results, first fails, errors, irq, mb_done, mb_pass
+               │ element table, mode, select          ▲ solution, live set
+               ▼                                      │
+            gd_mb_seq ─► gd_mb_pattern ══ test bus ══╗ │        one per memory
+   fn port k ─────────► gd_mb_collar ◄══════════════╝─┼──► gd_mb_ram (repair decode, macro, spare rows)
+                           │ fail word (row, 38 bits)  │           ▲ repair set
+                           ▼                           │           │
+                        gd_mb_bira (six analyzers) ──► gd_mb_repair (live, staged)
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``gd_mb_regs``
+     - APB4 register file: run control, element table, status, errors,
+       interrupt and per-memory results, in the register reset domain
+   * - ``gd_mb_seq``
+     - March sequencer: passes, backgrounds, entries, operations, drain,
+       repair steps and abort
+   * - ``gd_mb_pattern``
+     - address order and data background, registered onto the test bus that
+       every memory shares
+   * - ``gd_mb_collar``
+     - test collar of one line buffer: ownership, request mux, compare, fail
+       word and results
+   * - ``gd_mb_ram``
+     - repairable line buffer: repair decode, storage, spare rows and read
+       data register
+   * - ``gd_mb_sram``, ``gd_mb_array``
+     - single-port storage of 39-bit words, one ``fakeram7_2048x39`` at
+       ADDR_W = 11 and otherwise ``gd_mb_array``, a flop array with the
+       macro's ports and timing
+   * - ``gd_mb_bira``
+     - redundancy analyzer of one memory, six spare orders side by side on
+       the raw fail words
+   * - ``gd_mb_repair``
+     - live repair set, staged solution and analysis outcome of one memory
+   * - ``gd_rst_sync``
+     - reset synchronizer, placed once for each domain and once for the reset
+       of both
+
+The sequencer issues at most one operation per cycle, the same for every
+selected memory. An operation issued in schedule cycle c is registered onto
+the test bus by ``gd_mb_pattern`` in c + 1 and by each owning collar in
+c + 2, when it reaches the storage pins or the spare rows. The word read is in
+the read data register in c + 4, where the collar compares it with the
+expected word it has carried along. The fail word is registered in c + 5, and
+the analyzer and the fail counter take it at the end of that cycle. A pass
+whose last schedule cycle is c_last therefore ends in E = c_last + 6. A
+functional access passes the request mux without a register, so its repair
+decode and storage access fall in its own cycle t and its data leaves in
+t + 2.
+
+Every functional access and every access of a verify pass goes through a
+repair set. ``gd_mb_ram`` shifts the 36 logical bits of a write around up to
+two skipped columns onto the 38 physical columns. A read registers the row
+match and the skip set with its request and unshifts through them, so the
+read stage has only the macro output ahead of its muxes. A valid spare row
+entry that matches the access's row takes the access in flops, entry 0 first,
+and a write to it also writes the macro. Raw accesses bypass both.
+
+``gd_mb_repair`` holds the live set that functional accesses use and the
+solution and outcome that the analyzer leaves at the end of the raw pass. The
+verify pass of a repair run goes through the solution unless the memory is
+unrepairable. A completed repair run commits the solution to the live set at
+the end of E when the outcome is no fail or repaired. Otherwise the live set
+changes only by an APB write and by a reset of both domains.
+
+The block has two reset domains, each behind a three-flop synchronizer.
+``rst_n`` resets the functional domain: the sequencer, the test bus, the
+collars' access and compare pipelines, the analyzers and the read pipeline of
+each line buffer. ``presetn`` resets the register domain: the registers, the
+collars' results, the solutions and the outcomes. A register reset also
+requests an abort, so a run it meets drains as after a software abort. A third
+synchronizer takes the OR of the two pins, so it asserts only when both are
+low at one rising edge. It clears the live sets and sets the power-on flag,
+which a reset of either domain alone leaves. The macros and the spare rows are
+never reset.
