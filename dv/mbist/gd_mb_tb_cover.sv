@@ -8,7 +8,7 @@ module gd_mb_tb_cover (
   default clocking cb @(posedge clk);
   endclocking
 
-  // TEST PLAN POINTS
+  // COVER POINTS
   // One statement each, because the simulator merges the cover statements of a
   // generate loop into one point.
   cover_mode_test :

@@ -120,9 +120,10 @@ package gd_mb_tb_pkg;
   bit mapped;
   int fired[MEM_MAX][FAULT_KINDS];  // reads that a fault changed
 
-  // A trace write whose data the spec leaves open stores the model's data in
-  // place of the data at the pins, so that later reads see what the model
-  // predicts from the word.
+  // A verify-pass write in flight when a register reset begins may go through
+  // the staged set or the reset solution. Such a trace write stores the model's
+  // data in place of the data at the pins, so that later reads see what the
+  // model predicts from the word.
   bit store_model[MEM_MAX];
   int store_model_cycle[MEM_MAX];
   int store_model_address[MEM_MAX];

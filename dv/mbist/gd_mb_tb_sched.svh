@@ -1,7 +1,8 @@
   // PLANNED RUN
-  // The schedule of a directed run on storage without faults, worked out from
-  // the program as the interface specification states it. It predicts the
-  // test accesses at the storage pins, the end cycle and the results.
+  // The schedule of a directed run on storage without faults. Each entry takes
+  // one cycle, then m * N operations or 2^k idle cycles, and a pass ends six
+  // cycles after its last schedule cycle. It predicts the test accesses at the
+  // storage pins, the end cycle and the results.
   logic [17:0] plan_table[MB_ELEMS];
   int plan_entries;
   int plan_first[MB_ELEMS];  // first cycle of an entry within a background
@@ -35,7 +36,9 @@
     return MB_MARCH_C_MINUS[i*MB_ELEM_W+:MB_ELEM_W];
   endfunction
 
-  // Returns 0 for a program that the spec calls a program error.
+  // Returns 0 for a program error: before the first end entry an entry of
+  // kind 3, a count of 0 or 7 or a pause exponent above 24, or no march
+  // element, or an empty background mask.
   function automatic bit plan_program(input bit builtin, input logic [17:0] entries[MB_ELEMS],
                                       input logic [3:0] mask);
     bit marches;
@@ -113,9 +116,9 @@
   endfunction
 
   // A register reset whose first cycle is first aborts with A = first - 1.
-  // It also returns the solution to its reset value, and the spec leaves open
-  // whether the staged set of a verify pass goes with it, so write data at the
-  // pins from first on is not compared.
+  // It also returns the solution to its reset value, and verify-pass writes
+  // in flight may go through the staged set or the reset solution, so write
+  // data at the pins from first on is not compared.
   function automatic bit plan_preset(input int first);
     plan_loose = first;
     return plan_abort(first - 1);

@@ -298,8 +298,9 @@ module tb_mbist #(
   end
 
   // LIVE REPAIR SETS
-  // The testbench's own copy, from its writes and from the spec's rules, used
-  // to predict the storage pins of functional accesses.
+  // The testbench's own copy, used to predict the storage pins of functional
+  // accesses. It follows the APB writes, takes the verify pass's set when a
+  // repair run completes and is cleared by a reset of both domains.
   logic [31:0] live_rows[NMEM];
   logic [31:0] live_cols[NMEM];
 
