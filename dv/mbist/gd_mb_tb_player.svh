@@ -375,7 +375,8 @@
       int raw_end;
       int preset;
       int cut;
-      bit functional_reset;
+      int cut_end;
+      int functional;
       start = int'(case_runs[r][255:224]);
       finish = int'(case_runs[r][223:192]);
       flags = case_runs[r][191:160];
@@ -406,17 +407,19 @@
           abort = script_lines[i].cycle + 1;
 
       // A register reset alone whose first cycle R falls in the run acts as an
-      // abort in R - 1, and also cuts a run whose end cycle is R.
+      // abort in R - 1, and also cuts a run whose end cycle is R. A functional
+      // reset ends the run in its first cycle, also in the drain of an abort.
       preset = -1;
-      functional_reset = 1'b0;
+      functional = -1;
       foreach (script_lines[i])
         if (!script_lines[i].value_a[0] && script_lines[i].cycle + RST_STAGES > start &&
             script_lines[i].cycle + RST_STAGES <= finish + 1) begin
-          if (script_lines[i].kind == SCRIPT_RST) functional_reset = 1'b1;
+          if (script_lines[i].kind == SCRIPT_RST && functional < 0)
+            functional = script_lines[i].cycle + RST_STAGES;
           if (script_lines[i].kind == SCRIPT_PRESET && preset < 0)
             preset = script_lines[i].cycle + RST_STAGES;
         end
-      if (functional_reset) preset = -1;
+      if (functional >= 0 && (preset < 0 || functional <= preset)) preset = -1;
       if (preset >= 0 && preset - 1 < start + 1) preset = -1;
 
       if (!plan_program(flags[4], entries, flags[11:8])) begin
@@ -444,9 +447,11 @@
                        preset, finish, flags[17] ? "completed" : "cut"));
       cut = abort;
       if (preset >= 0 && (abort < 0 || preset - 1 < abort)) cut = preset - 1;
-      if (cut >= 0 && expected_end > cut + 1 && (finish != cut + 7 || !flags[18]))
+      cut_end = cut + 7;
+      if (functional > cut && functional < cut_end) cut_end = functional;
+      if (cut >= 0 && expected_end > cut + 1 && (finish != cut_end || !flags[18]))
         fail($sformatf("runs.hex run %0d: abort in case cycle %0d, run ends in %0d, expected %0d", r,
-                       cut, finish, cut + 7));
+                       cut, finish, cut_end));
       if (preset == expected_end + 1 && !flags[17])
         fail($sformatf("runs.hex run %0d: register reset from E + 1 cuts the run", r));
       cover_run(flags, start, finish, abort, raw_end);

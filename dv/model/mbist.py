@@ -637,6 +637,7 @@ class Run:
     stop: int = None  # first schedule cycle with no operation
     counted_before: int = None  # fail words taken at the end of a cycle below this count
     reset_cut: int = None  # first cycle of a functional reset
+    abort_at: int = None  # cycle A of a CTRL abort or of a register reset alone
     register_cut: bool = False
     register_first: int = None  # first cycle of a register reset alone that cut the run
     stage_limit: int = None  # last cycle in which the raw pass may still end and stage
@@ -843,8 +844,8 @@ class Block:
             verify = cycle >= run.start + 2
         elif active and run.config.mode == MODE_REPAIR:
             verify = cycle > run.raw_end
-            if run.aborted and run.reset_cut is None and run.stop is not None:
-                verify = verify and run.raw_end < run.stop - 1
+            if run.abort_at is not None:
+                verify = verify and run.raw_end <= run.abort_at
         if active and run.reset_cut is not None and cycle >= run.reset_cut:
             verify = False
         return (int(active) | int(self.started) << 1 | int(self.done) << 2 | int(self.passed) << 3
@@ -949,8 +950,19 @@ class Block:
         self.schedule(run.end + 1, lambda: self.finish(run))
 
     def place_cut(self, run):
-        """Applies the first abort or reset the case has placed inside the run."""
+        """Applies the first abort or reset the case has placed inside the run, and the resets that
+        meet the run while it drains."""
         for cycle, kind in sorted(self.cuts):
+            if run.abort_at is not None:
+                if run.abort_at < cycle <= run.end:
+                    if kind in ("fn", "both"):
+                        self.end_at_reset(run, cycle, kind)
+                        return
+                    if kind == "reg" and run.register_first is None:
+                        # A register reset in the drain of a CTRL abort resets what the end would write.
+                        run.register_cut = True
+                        run.register_first = cycle
+                continue
             if kind == "reg" and cycle == run.natural_end:
                 # The outcomes are reset before the end of E would write the staged sets.
                 run.aborted = run.register_cut = True
@@ -959,30 +971,30 @@ class Block:
             if kind in ("abort", "reg"):
                 abort = cycle if kind == "abort" else cycle - 1
                 if run.start + 1 <= abort and abort + 1 < run.natural_end:
+                    run.abort_at = abort
                     run.stop = abort + 2
                     # A raw pass ending after A + 1 is taken as cut, so nothing is staged. The
                     # cases keep aborts away from the raw pass's last cycles.
                     run.stage_limit = abort + 1
                     run.end = run.busy_last = abort + ABORT_END
                     run.aborted = True
-                    run.register_cut = kind == "reg"
-                    if run.register_cut:
+                    if kind == "reg":
+                        run.register_cut = True
                         run.register_first = cycle
-                        self.check_drain(run, cycle)
-                    return
             elif run.start + 1 <= cycle <= run.natural_end:
-                run.reset_cut = run.stop = run.counted_before = cycle
-                run.stage_limit = cycle - 1
-                run.end = cycle
-                run.busy_last = cycle - 1
-                run.register_cut = kind == "both"
+                self.end_at_reset(run, cycle, kind)
                 return
 
-    def check_drain(self, run, first):
-        for cycle, kind in self.cuts:
-            if kind in ("fn", "both") and first < cycle <= run.end:
-                raise ModelError(f"functional reset in {cycle} while the run cut by the register reset "
-                                 f"in {first} drains, the model has no rule")
+    @staticmethod
+    def end_at_reset(run, cycle, kind):
+        # A functional reset ends the run in its first cycle, also in the drain of an abort.
+        run.reset_cut = run.counted_before = cycle
+        run.stop = cycle if run.stop is None else min(run.stop, cycle)
+        run.stage_limit = cycle - 1 if run.stage_limit is None else min(run.stage_limit, cycle - 1)
+        run.end = cycle
+        run.busy_last = cycle - 1
+        if kind == "both":
+            run.register_cut = True
 
     def abort(self, cycle):
         run = self.run
@@ -990,7 +1002,7 @@ class Block:
             return
         if run.register_first is not None and run.register_first <= cycle:
             return
-        if not run.aborted or run.end != cycle + ABORT_END:
+        if run.abort_at != cycle:
             raise ModelError(f"abort in cycle {cycle} was not placed before the run")
         if run.config.power_on:
             self.schedule(cycle + 1, self.clear_power_on)
@@ -1098,11 +1110,15 @@ class Block:
         run.live_after = [live.copy() for live in self.live]
         if run.completed and config.power_on:
             self.power_on_flag = False
-        # A run cut by a register reset records nothing, so done stays low. The spec only says
-        # that it writes no result. A register reset from E + 1 clears what the end wrote.
-        if not run.register_cut and not self.in_reg_reset(run.end + 1):
+        # A run cut by a register reset writes no result and leaves done low, unless a functional
+        # reset ends it in its drain after the register domain has left reset. The register domain
+        # records nothing at the end of a cycle in reset, and a register reset from E + 1 clears
+        # what the end wrote.
+        recorded = not self.in_reg_reset(run.end) and not self.in_reg_reset(run.end + 1)
+        if recorded and not run.register_cut:
             for k, result in run.results.items():
                 self.results[k] = result
+        if recorded and (not run.register_cut or run.reset_cut is not None):
             self.done = True
             self.passed = run.passed
             self.aborted = not run.completed

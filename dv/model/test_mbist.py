@@ -790,3 +790,137 @@ def test_reset_of_both_domains_from_s_plus_1_of_the_power_on_start():
     cut, again = case.block.runs
     assert (cut.start, cut.end, again.start) == (8, 9, 13)
     assert again.config.power_on and again.passed
+
+
+# RESETS IN THE DRAIN OF AN ABORT
+VERIFY_CUT = 2000  # a case offset in the verify pass of the power-on run that starts in cycle 8
+RAW_CUT = 1000
+
+
+def pin_at(case, cycle):
+    """Pins (busy, done, pass, irq) in a cycle."""
+    lines = [line for line in case.block.pin_lines(case.end) if line[0] <= cycle]
+    return lines[-1][1:]
+
+
+@pytest.mark.parametrize("delay", [3, 4, 5, 6])
+def test_functional_reset_in_the_drain_of_a_register_reset_ends_the_run(delay):
+    fall = 1 + VERIFY_CUT
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "presetn", "at": VERIFY_CUT, "cycles": 3},
+                        {"pin": "rst_n", "at": VERIFY_CUT + delay, "cycles": 6}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    first = fall + mbist.RESET_LAG
+    functional = first + delay
+    assert cut.abort_at == first - 1 and cut.register_cut
+    assert (cut.end, cut.busy_last, cut.reset_cut) == (functional, functional - 1, functional)
+    assert not cut.completed and cut.aborted
+    assert pin_at(case, functional - 1)[:2] == (3, 0) and pin_at(case, functional)[:2] == (0, 0)
+    assert pin_at(case, functional + 1) == (0, 1, 0, 0)
+    assert again.config.power_on and again.passed and again.start == functional + 6
+    assert pin_at(case, again.start) == (0, 1, 0, 0) and pin_at(case, again.start + 1)[1] == 0
+
+
+@pytest.mark.parametrize("at, verify", [(RAW_CUT, False), (VERIFY_CUT, True)])
+def test_status_in_the_drain_of_a_register_reset(at, verify):
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "presetn", "at": at, "cycles": 3},
+                        {"pin": "rst_n", "at": at + 5, "cycles": 4}],
+              "reads": [{"at": at - 2, "reg": "STATUS"}, {"at": at + 6, "reg": "STATUS"},
+                        {"at": at + 8, "reg": "STATUS"}, {"at": at + 10, "reg": "STATUS"}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    reads = status_reads(case)
+    before, drain, functional, after = (reads[1 + at + offset] for offset in (-2, 6, 8, 10))
+    assert before == (0x63 | int(verify) << 7, 0)
+    assert drain == (FLAG | 1 | int(verify) << 7, 0)
+    assert functional == (FLAG | 1, 0)
+    assert after == (FLAG | 0x14, 0)
+
+
+def test_verify_bit_of_a_verify_run_in_the_drain():
+    steps = [{"do": "load_repair", "memory": 0, "rows": [3], "cols": [20]},
+             {"do": "run", "mode": "verify", "select": [0],
+              "reset": [{"pin": "presetn", "at": 100, "cycles": 4}],
+              "reads": [{"at": 107, "reg": "STATUS"}, {"at": 109, "reg": "STATUS"}]}]
+    case = run_case(steps)
+    run = case.block.runs[0]
+    reads = status_reads(case)
+    assert reads[run.start + 107] == (FLAG | 0x81, 0)
+    assert reads[run.start + 109] == (FLAG | 0x81, 0)
+    assert not case.block.done and case.block.live[0] == RepairSet.of([3], [20])
+
+
+def test_abort_in_the_drain_is_still_placed_with_a_functional_reset():
+    steps = [{"do": "run", "mode": "repair", "select": [0, 1], "abort": 500,
+              "reset": {"pin": "rst_n", "at": 501, "cycles": 4}}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    run = case.block.runs[0]
+    assert (run.abort_at, run.end, run.reset_cut) == (run.start + 500, run.start + 504, run.start + 504)
+    assert run.aborted and not run.register_cut
+    assert case.block.done and case.block.aborted and case.block.results[0].outcome == mbist.OUT_REPAIRED
+    assert pin_at(case, run.end + 1) == (0, 1, 0, 0)
+
+
+@pytest.mark.parametrize("length", [3, 5])
+def test_register_reset_in_the_drain_of_an_abort_records_nothing(length):
+    steps = [{"do": "run", "mode": "repair", "select": [0, 1], "abort": 500,
+              "reset": {"pin": "presetn", "at": 499, "cycles": length}}, {"do": "wait", "cycles": 20}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    run = case.block.runs[0]
+    assert run.end == run.start + 507 and run.register_cut and run.register_first == run.start + 502
+    assert not case.block.done and case.block.results[0].outcome == mbist.OUT_NONE
+    assert all(line[2] == 0 for line in case.block.pin_lines(case.end))
+
+
+# RESETS THAT MEET IN A RUN
+def meeting_pulses(order, at):
+    if order == "presetn first":
+        return [{"pin": "presetn", "at": at, "cycles": 6}, {"pin": "rst_n", "at": at + 3, "cycles": 12}]
+    if order == "rst_n first":
+        return [{"pin": "rst_n", "at": at, "cycles": 10}, {"pin": "presetn", "at": at + 4, "cycles": 4}]
+    return [{"pin": "both", "at": at, "cycles": 5}]
+
+
+@pytest.mark.parametrize("order", ["presetn first", "rst_n first", "one edge"])
+@pytest.mark.parametrize("at", [200, 500])
+def test_resets_that_meet_in_a_software_repair_run(order, at):
+    steps = ([{"do": "power_on", "auto_at": 4, "reset": BOTH_AT_0}] + LOADED_SETS
+             + [{"do": "run", "mode": "repair", "select": [0, 1], "reset": meeting_pulses(order, at)}])
+    case = run_case(steps, faults=POWER_FAULTS)
+    first, cut, again = case.block.runs
+    fall = cut.start + at
+    functional = fall + mbist.RESET_LAG + (3 if order == "presetn first" else 0)
+    assert first.passed and not cut.config.power_on and cut.aborted
+    assert cut.end == functional and cut.busy_last == functional - 1
+    assert again.config.power_on and again.passed
+    assert again.start == max(last for _, last, _, _ in case.block.pulses) + 1
+    assert all(analysis[1] == RepairSet() for analysis in again.analyses.values())
+    assert (cut.live_after == [RepairSet(), RepairSet()]) == (order != "rst_n first")
+    done = [line[0] for line in case.block.pin_lines(case.end) if cut.start < line[0] < again.start and line[2]]
+    assert done == ([functional + 1] if order == "rst_n first" else [])
+    assert not case.block.power_on_flag
+
+
+@pytest.mark.parametrize("order", ["presetn first", "rst_n first", "one edge"])
+def test_resets_that_meet_in_the_power_on_run(order):
+    steps = [{"do": "power_on", "auto_at": 4, "reset": [BOTH_AT_0] + meeting_pulses(order, VERIFY_CUT)}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    functional = 1 + VERIFY_CUT + mbist.RESET_LAG + (3 if order == "presetn first" else 0)
+    assert cut.end == functional and not cut.completed
+    assert again.config.power_on and again.passed and not case.block.power_on_flag
+    assert case.block.live[0].valid_cols() == [14] and case.block.live[1].valid_rows() == [2]
+
+
+def test_functional_reset_in_the_last_cycle_of_a_register_reset_records_nothing():
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "presetn", "at": VERIFY_CUT, "cycles": 4},
+                        {"pin": "rst_n", "at": VERIFY_CUT + 3, "cycles": 8}],
+              "reads": [{"at": VERIFY_CUT + 7, "reg": "STATUS"}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    first, last = case.block.reg_reset[-1]
+    assert cut.end == last and cut.register_cut
+    assert status_reads(case)[last + 1] == (FLAG, 0)
+    assert all(line[2] == 0 for line in case.block.pin_lines(case.end) if line[0] < again.end)
