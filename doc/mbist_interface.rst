@@ -614,9 +614,11 @@ compare pipelines, the analyzers and the memories' pipeline registers. A run
 ends at once: in the first cycle R of the reset every memory returns to
 functional mode (``mb_busy`` low) and no operation is issued. If a run was
 active in the register domain in cycle R, it reads done, aborted and not
-passed from cycle R + 1, and ``mb_done`` rises with ``mb_pass`` low. Fail
-words in the pipeline in cycle R are not counted. The live and staged sets,
-the results, the registers, ``ERR`` and the power-on flag keep their values.
+passed from cycle R + 1, and ``mb_done`` rises with ``mb_pass`` low. In cycle
+R ``STATUS`` still reads busy, with bit 7 at 0. Nothing is recorded when the
+register domain is in reset in cycle R. Fail words in the pipeline in cycle R
+are not counted. The live and staged sets, the results, the registers,
+``ERR`` and the power-on flag keep their values.
 Functional accesses in the reset are ignored, and an access in the first cycle
 after it is served. A start in the first cycle after it is accepted. A start
 whose cycle S + 1 falls in the reset begins no run and clears no result, and
@@ -632,8 +634,11 @@ set. A ``CTRL`` abort accepted while a run that a register reset aborted still
 drains has no further effect, and the power-on flag stays set. In that drain
 ``STATUS`` reads busy, bit 7 follows the pass as in any run, and bits 1 to 4
 and 6 read 0. A functional reset in the drain ends the run at once, as in any
-run. A start whose cycle S + 1 falls in the register reset begins no run. The
-reset writes no result, so the results read as never run until the next start.
+run. Without one, the run records nothing at its end, so done, pass and
+aborted stay 0. The same holds for a run that a register reset meets in the
+drain of a ``CTRL`` abort. A start whose cycle S + 1 falls in the register
+reset begins no run. The reset writes no result, so the results read as never
+run until the next start.
 A transfer whose access phase finds the register domain in reset completes
 with PSLVERR, reads 0 and has no effect. Functional accesses of memories that
 are not under test continue through it, and every live set keeps its value.
