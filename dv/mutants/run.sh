@@ -5,6 +5,7 @@ export PYTHONDONTWRITEBYTECODE=1
 usage() {
   echo "usage: $0 ID            apply table row ID to a copy and run its test" >&2
   echo "       $0 --clean NAME   run NAME's test command on an unmutated copy" >&2
+  echo "       $0 --prune NAME   keep only the logs and the result of copy NAME" >&2
   exit 2
 }
 
@@ -17,8 +18,23 @@ limit=${MUTANT_TIMEOUT:-600}
 # time of a mutant and leaves the simulation short.
 export MAKEFLAGS="OPT_FAST=-O0"
 
+# DISK
+# Every copy holds its own builds and case files, so a copy keeps only its
+# logs and its result once the row is written.
+free_bytes() {
+  df --output=avail -B1 "$root/build" | tail -1 | tr -d ' '
+}
+
+prune() {
+  find "$1" -mindepth 1 ! -type d ! -name '*.log' ! -name result.txt -delete
+  find "$1" -mindepth 1 -type d -empty -delete
+}
+
 clean=0
-if [ $# -eq 2 ] && [ "$1" = "--clean" ]; then
+if [ $# -eq 2 ] && [ "$1" = "--prune" ]; then
+  prune "$root/build/mutants/$2"
+  exit
+elif [ $# -eq 2 ] && [ "$1" = "--clean" ]; then
   clean=1
   id=$2
 elif [ $# -eq 1 ] && [ "${1#-}" = "$1" ]; then
@@ -29,18 +45,42 @@ fi
 copy="$root/build/mutants/$id"
 start=$(date +%s)
 
+# A mutant's copy is pruned once its result is written. The unmutated copies
+# are pruned by run_all.sh after the last row, because the mutants reuse them.
+# A step that ran out of disk fails the row with the free space, because it
+# would otherwise fail its test like a kill.
 finish() {
   local result=$1 line=$2 proof=$3 detail=$4
-  printf '%s\t%s\t%s\t%s\t%s\n' "$result" "$(($(date +%s) - start))" "$line" "$proof" "$detail" \
-    >"$copy/result.txt"
+  local full
+  full=$(grep -rlsE --include='*.log' 'No space left on device|Disk quota exceeded' "$copy" | head -1)
+  if [ -n "$full" ]; then
+    result=disk-full
+    detail="disk full, see ${full#"$copy"/}, $(free_bytes) bytes free"
+    echo "$id: $detail" >&2
+  fi
+  if ! printf '%s\t%s\t%s\t%s\t%s\n' "$result" "$(($(date +%s) - start))" "$line" "$proof" \
+    "$detail" >"$copy/result.txt"; then
+    rm -f "$copy/result.txt"
+    prune "$copy"
+    echo "$id: result not written, disk full: $(free_bytes) bytes free" >&2
+    exit 1
+  fi
+  [ $clean -eq 1 ] || prune "$copy"
   exit 0
+}
+
+broken() {
+  local reason="$1, $(free_bytes) bytes free"
+  echo "$id: $reason" >&2
+  prune "$copy"
+  finish "$2" - - "$reason"
 }
 
 # COPY
 rm -rf "$copy"
-mkdir -p "$copy"
+mkdir -p "$copy" || broken "copy not made" no-copy
 for folder in rtl dv doc; do
-  cp -r "$source/$folder" "$copy/"
+  cp -r "$source/$folder" "$copy/" || broken "copy of $folder not made" no-copy
 done
 
 # ROW
@@ -77,10 +117,14 @@ for row in rows:
     sys.exit(0)
 sys.exit(4)
 EOF
-) || {
+)
+code=$?
+if [ $code -eq 4 ]; then
   echo "$id is not in $table" >&2
   exit 2
-}
+elif [ $code -ne 0 ]; then
+  broken "mutation not written" no-copy
+fi
 line=${fields%%$'\t'*}
 test_command=${fields#*$'\t'}
 status=$(python3 -c 'import csv,sys; print(next((r["status"] for r in csv.DictReader(open(sys.argv[1])) if r["id"] == sys.argv[2]), ""))' "$table" "$id")
@@ -122,7 +166,9 @@ fi
 (cd "$copy" && timeout "$limit" bash -c "$test_command") >"$copy/test.log" 2>&1
 code=$?
 log="$copy/test.log"
-if [ $code -eq 124 ]; then
+if [ ! -s "$log" ]; then
+  broken "test.log empty" no-result
+elif [ $code -eq 124 ]; then
   result=time-out
   detail="no result after $limit s"
 elif grep -qE '^build m[0-9] failed|^FAIL [^ ]*: (build failed|build [a-z0-9]+ failed|Verilator build|vector gen)' "$log"; then

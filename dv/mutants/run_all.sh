@@ -26,14 +26,45 @@ if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(python3 -c 'import csv,sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1]))]' "$table")
 fi
 
+# DISK
+mkdir -p "$out"
+free_bytes() {
+  df --output=avail -B1 "$out" | tail -1 | tr -d ' '
+}
+
+# The unmutated copies stay to the end and take about 1.9 GB. Each job holds
+# one mutant copy at a time, of up to 600 MB for the memory BIST.
+need=$((${MUTANT_FREE_MB:-$((1900 + 600 * jobs))} * 1024 * 1024))
+free=$(free_bytes)
+echo "free space before the run: $free bytes"
+if [ "$free" -lt "$need" ]; then
+  echo "not enough disk: $free bytes free, $jobs jobs need $need (MUTANT_FREE_MB)" >&2
+  exit 1
+fi
+
+# The size of the copies is sampled to report the peak.
+(
+  peak=0
+  while :; do
+    size=$(du -sm "$out" 2>/dev/null | cut -f1)
+    [ "${size:-0}" -le $peak ] || peak=$size
+    echo $peak >"$out/peak.txt"
+    sleep 5
+  done
+) &
+sampler=$!
+trap 'kill $sampler 2>/dev/null' EXIT
+
 # SNAPSHOT
 # Every copy and every equivalence proof starts from this snapshot, so edits in
 # the working tree during a run do not reach it.
-mkdir -p "$out"
 rm -rf "$out/gold"
 mkdir -p "$out/gold"
 for folder in rtl dv doc; do
-  cp -r "$root/$folder" "$out/gold/"
+  cp -r "$root/$folder" "$out/gold/" || {
+    echo "snapshot of $folder not made, disk full: $(free_bytes) bytes free" >&2
+    exit 1
+  }
 done
 export MUTANT_SOURCE="$out/gold"
 export MUTANT_TABLE="$out/gold/dv/mutants/table.csv"
@@ -58,7 +89,14 @@ wanted.sort(key=lambda i: (rows[i]["status"] != "equivalent", rows[i]["status"] 
                            not rows[i]["test"].startswith("bash"), int(i)))
 print("\n".join(wanted))
 EOF
+for ((number = 0; number < tests; number++)); do
+  bash "$here/run.sh" --prune "clean_$number"
+done
 seconds=$(($(date +%s) - start))
+kill $sampler
+wait $sampler 2>/dev/null
+echo "peak size of $out: $(cat "$out/peak.txt" 2>/dev/null) MB"
+echo "free space after the run: $(free_bytes) bytes"
 
 # RESULTS
 python3 - "$table" "$out" "$seconds" "$tests" "${ids[@]}" <<'EOF'
@@ -71,10 +109,13 @@ commands = sorted(set(r["test"] for r in rows.values()))
 
 def result(name):
     try:
-        fields = open(os.path.join(out, name, "result.txt")).read().rstrip("\n").split("\t")
-        return fields + [""] * (5 - len(fields))
+        text = open(os.path.join(out, name, "result.txt")).read().rstrip("\n")
     except OSError:
-        return ["no-result", "0", "-", "-", "run.sh did not finish"]
+        return ["no-result", "0", "-", "-", "run.sh did not finish, result.txt missing"]
+    if not text:
+        return ["no-result", "0", "-", "-", "result.txt empty"]
+    fields = text.split("\t")
+    return fields + [""] * (5 - len(fields))
 
 
 clean = {}
