@@ -515,6 +515,13 @@ mutant is killed when its test fails or the cycle watchdog fires. A survivor
 is either proved equivalent with eqy (``dv/mutants/eqy/``) or waived with a
 reason in the table, two at most.
 
+Each mutant's copy is cut down to its logs and result once its row is
+written, which keeps the copies below about 3 GB at two jobs where they used
+to reach 18.5 GB. The run refuses to start without 1.9 GB plus 600 MB a job of
+free disk. A row whose copy, mutation or result cannot be written, or whose
+logs report a full disk, fails with the free space in its detail, because a
+test that fails for want of disk would otherwise count as a kill.
+
 CI run
 ------
 
