@@ -730,6 +730,12 @@ class Block:
     def active(self, cycle):
         return self.run is not None and self.run.start + 1 <= cycle <= self.run.end
 
+    def drain_cut(self, cycle):
+        """Cycle R of a functional reset that ends the drain of a run a register reset has cut."""
+        run = self.run
+        return (self.active(cycle) and run.register_cut and run.reset_cut is not None
+                and cycle >= run.reset_cut)
+
     def owned(self, cycle, memory):
         run = self.run
         return (run is not None and run.config.select >> memory & 1 == 1
@@ -759,6 +765,7 @@ class Block:
                 self.abort(cycle)
             return 0
         if address in (REG_MODE, REG_SELECT) or REG_ELEM <= address < REG_ELEM + 4 * ELEMS:
+            self.refuse_in_drain_cut(cycle)
             if active:
                 return 1
             if address == REG_MODE:
@@ -785,6 +792,7 @@ class Block:
                 return 1
             if memory >= self.nmem or offset not in (0x20, 0x24):
                 return 0
+            self.refuse_in_drain_cut(cycle)
             if active:
                 return 1
             live = self.live[memory]
@@ -800,6 +808,13 @@ class Block:
             self.live[memory] = RepairSet.from_words(rows, cols, self.addr_w)
             return 0
         return 1
+
+    def refuse_in_drain_cut(self, cycle):
+        # STATUS reads not busy in that cycle, but the spec does not say whether the run still
+        # refuses configuration writes there.
+        if self.drain_cut(cycle):
+            raise ModelError(f"configuration write in cycle {cycle}, the first cycle of a functional reset "
+                             "in the drain of a register reset")
 
     def apb_read(self, cycle, address):
         """Transfer with its access phase in cycle, returns (prdata, pslverr)."""
@@ -834,27 +849,34 @@ class Block:
         return 0, 1
 
     def status(self, cycle):
-        # Bit 7 is 1 from S + 2 in a verify run and from E + 1 of the raw pass in a repair run,
-        # to the run's end. An abort taken by the raw pass's end keeps it 0, and a functional
-        # reset clears it in its first cycle.
-        active = self.active(cycle)
+        # Bit 7 is 1 from S + 2 in a verify run, and in a repair run whose raw pass staged its
+        # solution from E + 1 of the raw pass, to the run's end. A functional reset clears it in
+        # its first cycle, and one in the drain of a register reset clears busy there as well.
+        active = self.active(cycle) and not self.drain_cut(cycle)
         run = self.run
         verify = False
         if active and run.config.mode == MODE_VERIFY:
             verify = cycle >= run.start + 2
         elif active and run.config.mode == MODE_REPAIR:
-            verify = cycle > run.raw_end
-            if run.abort_at is not None:
-                verify = verify and run.raw_end <= run.abort_at
+            verify = self.staged_by(run) and cycle > run.raw_end
         if active and run.reset_cut is not None and cycle >= run.reset_cut:
             verify = False
         return (int(active) | int(self.started) << 1 | int(self.done) << 2 | int(self.passed) << 3
                 | int(self.aborted) << 4 | int(self.power_on_flag) << 5 | int(self.auto_run) << 6 | int(verify) << 7)
 
+    @staticmethod
+    def staged_by(run):
+        return run.stage_limit is None or run.raw_end <= run.stage_limit
+
     def irq_status(self):
         drop = self.err >> 8 & 0xFF != 0
         return (int(self.done and self.irq_en & 1 == 1) | int(self.err & 1 == 1 and self.irq_en >> 1 & 1 == 1) << 1
                 | int(drop and self.irq_en >> 2 & 1 == 1) << 2)
+
+    def carry_drop(self, memory, cycle):
+        # The drop reaches the register domain in t + 1 and is lost in a reset of either domain.
+        if not self.in_fn_reset(cycle) and not self.in_reg_reset(cycle):
+            self.schedule(cycle + 1, lambda: self.set_err(8 + memory, cycle + 1))
 
     def set_err(self, bit, cycle):
         if self.in_reg_reset(cycle):
@@ -873,7 +895,7 @@ class Block:
             # fail the run, because the run's result is recorded at the end of E.
             if cycle < self.run.end:
                 self.run.dropped = True
-            self.schedule(cycle + 2, lambda: self.set_err(8 + memory, cycle + 2))
+            self.schedule(cycle + 1, lambda: self.carry_drop(memory, cycle + 1))
             return None if write else 0
         # A read served in cycle t still reaches the storage, but its data is lost when the output
         # register is in reset in t + 2.
@@ -953,15 +975,17 @@ class Block:
         """Applies the first abort or reset the case has placed inside the run, and the resets that
         meet the run while it drains."""
         for cycle, kind in sorted(self.cuts):
+            if kind == "abort" and self.in_reg_reset(cycle):
+                continue
             if run.abort_at is not None:
-                if run.abort_at < cycle <= run.end:
-                    if kind in ("fn", "both"):
-                        self.end_at_reset(run, cycle, kind)
-                        return
-                    if kind == "reg" and run.register_first is None:
-                        # A register reset in the drain of a CTRL abort resets what the end would write.
-                        run.register_cut = True
-                        run.register_first = cycle
+                # A functional reset from cycle A on ends the run, also in the drain.
+                if kind in ("fn", "both") and run.abort_at <= cycle <= run.end:
+                    self.end_at_reset(run, cycle, kind)
+                    return
+                if kind == "reg" and run.abort_at < cycle <= run.end and run.register_first is None:
+                    # A register reset in the drain of a CTRL abort resets what the end would write.
+                    run.register_cut = True
+                    run.register_first = cycle
                 continue
             if kind == "reg" and cycle == run.natural_end:
                 # The outcomes are reset before the end of E would write the staged sets.
@@ -973,8 +997,6 @@ class Block:
                 if run.start + 1 <= abort and abort + 1 < run.natural_end:
                     run.abort_at = abort
                     run.stop = abort + 2
-                    # A raw pass ending after A + 1 is taken as cut, so nothing is staged. The
-                    # cases keep aborts away from the raw pass's last cycles.
                     run.stage_limit = abort + 1
                     run.end = run.busy_last = abort + ABORT_END
                     run.aborted = True
@@ -998,17 +1020,17 @@ class Block:
 
     def abort(self, cycle):
         run = self.run
-        if not self.active(cycle) or cycle + 1 >= run.natural_end:
+        if not self.active(cycle):
             return
         if run.register_first is not None and run.register_first <= cycle:
             return
-        if run.abort_at != cycle:
+        if run.abort_at is not None and run.abort_at < cycle:
+            return
+        if cycle + 1 < run.natural_end and run.abort_at != cycle:
             raise ModelError(f"abort in cycle {cycle} was not placed before the run")
+        # The flag is cleared at the end of A also when the run ends by A + 1.
         if run.config.power_on:
-            self.schedule(cycle + 1, self.clear_power_on)
-
-    def clear_power_on(self):
-        self.power_on_flag = False
+            self.power_on_flag = False
 
     def clear_results(self):
         self.results = [MemoryResult() for _ in range(self.nmem)]
@@ -1110,15 +1132,14 @@ class Block:
         run.live_after = [live.copy() for live in self.live]
         if run.completed and config.power_on:
             self.power_on_flag = False
-        # A run cut by a register reset writes no result and leaves done low, unless a functional
-        # reset ends it in its drain after the register domain has left reset. The register domain
-        # records nothing at the end of a cycle in reset, and a register reset from E + 1 clears
-        # what the end wrote.
-        recorded = not self.in_reg_reset(run.end) and not self.in_reg_reset(run.end + 1)
-        if recorded and not run.register_cut:
+        # A run cut by a register reset writes no result and leaves done low, also when a
+        # functional reset ends its drain. The register domain records nothing at the end of a
+        # cycle in reset, and a register reset from E + 1 clears what the end wrote.
+        recorded = (not run.register_cut and not self.in_reg_reset(run.end)
+                    and not self.in_reg_reset(run.end + 1))
+        if recorded:
             for k, result in run.results.items():
                 self.results[k] = result
-        if recorded and (not run.register_cut or run.reset_cut is not None):
             self.done = True
             self.passed = run.passed
             self.aborted = not run.completed

@@ -817,9 +817,9 @@ def test_functional_reset_in_the_drain_of_a_register_reset_ends_the_run(delay):
     assert (cut.end, cut.busy_last, cut.reset_cut) == (functional, functional - 1, functional)
     assert not cut.completed and cut.aborted
     assert pin_at(case, functional - 1)[:2] == (3, 0) and pin_at(case, functional)[:2] == (0, 0)
-    assert pin_at(case, functional + 1) == (0, 1, 0, 0)
+    assert pin_at(case, functional + 1) == (0, 0, 0, 0)
     assert again.config.power_on and again.passed and again.start == functional + 6
-    assert pin_at(case, again.start) == (0, 1, 0, 0) and pin_at(case, again.start + 1)[1] == 0
+    assert all(line[2] == 0 for line in case.block.pin_lines(case.end) if line[0] <= again.end)
 
 
 @pytest.mark.parametrize("at, verify", [(RAW_CUT, False), (VERIFY_CUT, True)])
@@ -834,8 +834,8 @@ def test_status_in_the_drain_of_a_register_reset(at, verify):
     before, drain, functional, after = (reads[1 + at + offset] for offset in (-2, 6, 8, 10))
     assert before == (0x63 | int(verify) << 7, 0)
     assert drain == (FLAG | 1 | int(verify) << 7, 0)
-    assert functional == (FLAG | 1, 0)
-    assert after == (FLAG | 0x14, 0)
+    assert functional == (FLAG, 0)
+    assert after == (FLAG, 0)
 
 
 def test_verify_bit_of_a_verify_run_in_the_drain():
@@ -924,3 +924,162 @@ def test_functional_reset_in_the_last_cycle_of_a_register_reset_records_nothing(
     assert cut.end == last and cut.register_cut
     assert status_reads(case)[last + 1] == (FLAG, 0)
     assert all(line[2] == 0 for line in case.block.pin_lines(case.end) if line[0] < again.end)
+
+
+# FUNCTIONAL RESET IN THE DRAIN OF A CTRL ABORT THAT A REGISTER RESET MET
+def abort_preset_rst_steps(functional_at, writes=None):
+    step = {"do": "run", "mode": "repair", "select": [0, 1], "abort": 500,
+            "reset": [{"pin": "presetn", "at": 499, "cycles": 3}, {"pin": "rst_n", "at": functional_at, "cycles": 4}],
+            "reads": [{"at": functional_at + 3, "reg": "STATUS"}, {"at": functional_at + 5, "reg": "STATUS"}]}
+    if writes is not None:
+        step.update(reads=[], writes=writes)
+    return [step, {"do": "wait", "cycles": 20}]
+
+
+@pytest.mark.parametrize("functional_at", [502, 503, 504])
+def test_functional_reset_in_the_drain_of_an_abort_met_by_a_register_reset_records_nothing(functional_at):
+    case = run_case(abort_preset_rst_steps(functional_at), faults=POWER_FAULTS)
+    run = case.block.runs[0]
+    functional = run.start + functional_at + mbist.RESET_LAG
+    assert run.register_cut and (run.end, run.reset_cut) == (functional, functional)
+    reads = status_reads(case)
+    assert reads[functional] == (FLAG, 0) and reads[functional + 2] == (FLAG, 0)
+    assert not case.block.done and case.block.results[0].outcome == mbist.OUT_NONE
+    assert all(line[2] == 0 and line[3] == 0 for line in case.block.pin_lines(case.end))
+    assert pin_at(case, functional - 1)[0] == 3 and pin_at(case, functional)[0] == 0
+
+
+def test_functional_reset_in_the_drain_of_an_abort_alone_reads_busy_in_its_first_cycle():
+    steps = [{"do": "run", "mode": "repair", "select": [0, 1], "abort": 500,
+              "reset": {"pin": "rst_n", "at": 501, "cycles": 4},
+              "reads": [{"at": 504, "reg": "STATUS"}, {"at": 506, "reg": "STATUS"}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    run = case.block.runs[0]
+    reads = status_reads(case)
+    assert run.end == run.start + 504
+    assert reads[run.end] == (FLAG | 0x03, 0) and reads[run.end + 2] == (FLAG | 0x16, 0)
+
+
+def test_configuration_write_in_the_first_cycle_of_that_functional_reset_is_not_predicted():
+    for reg in ("MODE", "SELECT", "ELEM3", "MEM_REPAIR_ROWS"):
+        write = {"at": 507, "reg": reg, "value": 0}
+        with pytest.raises(ModelError, match="first cycle of a functional reset"):
+            run_case(abort_preset_rst_steps(504, [write]), faults=POWER_FAULTS)
+        write["at"] = 509
+        assert run_case(abort_preset_rst_steps(504, [write]), faults=POWER_FAULTS).verify() == []
+
+
+# ABORT OF THE POWER-ON RUN THAT HAS NO OTHER EFFECT
+@pytest.mark.parametrize("pin", ["rst_n", "presetn"])
+def test_abort_in_e_minus_1_clears_the_flag_when_a_reset_cuts_the_run_in_e(pin):
+    steps = [{"do": "power_on", "auto_at": 4, "abort": POWER_END - 2,
+              "reset": [BOTH_AT_0, {"pin": pin, "at": POWER_END - mbist.RESET_LAG - 1, "cycles": 4}]},
+             {"do": "wait", "cycles": 100}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1
+    run = case.block.runs[0]
+    assert run.end == POWER_END and not run.completed and run.abort_at is None
+    assert not case.block.power_on_flag and all(live == RepairSet() for live in case.block.live)
+    assert case.block.done == (pin == "rst_n") and case.block.aborted == (pin == "rst_n")
+
+
+def test_abort_in_e_clears_the_flag_when_e_is_the_first_cycle_of_a_functional_reset():
+    steps = [{"do": "power_on", "auto_at": 4, "abort": POWER_END - 1,
+              "reset": [BOTH_AT_0, {"pin": "rst_n", "at": POWER_END - mbist.RESET_LAG - 1, "cycles": 4}]},
+             {"do": "wait", "cycles": 100}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and not case.block.power_on_flag
+
+
+def test_functional_reset_in_e_without_an_abort_starts_the_power_on_run_again():
+    steps = [{"do": "power_on", "auto_at": 4,
+              "reset": [BOTH_AT_0, {"pin": "rst_n", "at": POWER_END - mbist.RESET_LAG - 1, "cycles": 4}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    assert cut.end == POWER_END and not cut.completed and again.passed
+
+
+@pytest.mark.parametrize("offset", [-1, 0])
+def test_abort_next_to_a_functional_reset_in_the_power_on_run(offset):
+    fall = 1500
+    first = 1 + fall + mbist.RESET_LAG
+    steps = [{"do": "power_on", "auto_at": 4, "abort": first + offset - 1,
+              "reset": [BOTH_AT_0, {"pin": "rst_n", "at": fall, "cycles": 6}]},
+             {"do": "wait", "cycles": 100}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    assert len(case.block.runs) == 1 and not case.block.power_on_flag
+    run = case.block.runs[0]
+    assert (run.end, run.reset_cut, run.busy_last) == (first, first, first - 1)
+    assert pin_at(case, first + 1) == (0, 1, 0, 0) and pin_at(case, case.end) == (0, 1, 0, 0)
+
+
+def test_abort_refused_in_a_register_reset_does_not_cut_the_run():
+    first = 608
+    steps = power_on_with_preset(first)
+    steps[0]["abort"] = first - 1
+    case = run_case(steps, faults=POWER_FAULTS)
+    abort = [line for line in case.script if line[1] == 1 and line[3] == mbist.REG_CTRL]
+    assert [(line[0] + 1, line[5]) for line in abort] == [(first, 1)]
+    cut, again = case.block.runs
+    assert cut.abort_at == first - 1 and cut.end == first - 1 + mbist.ABORT_END
+    assert again.config.power_on and again.passed
+
+
+def test_reset_of_both_domains_after_an_abort_sets_the_flag_again():
+    first = 608
+    steps = [{"do": "power_on", "auto_at": 4, "abort": first - 2,
+              "reset": [BOTH_AT_0, {"pin": "both", "at": first - mbist.RESET_LAG - 1, "cycles": 4}]}]
+    case = run_case(steps, faults=POWER_FAULTS)
+    cut, again = case.block.runs
+    assert cut.abort_at == first - 1 and cut.end == first
+    assert again.config.power_on and again.passed and not case.block.power_on_flag
+
+
+# DROPS NEXT TO A RESET
+@pytest.mark.parametrize("pin, cycles, offset, kept", [
+    ("rst_n", 4, -2, True), ("rst_n", 4, -1, False),
+    ("presetn", 3, -2, False), ("presetn", 3, -1, False), ("presetn", 3, 0, False), ("presetn", 3, 1, False),
+    ("presetn", 3, 2, True), ("presetn", 3, 3, True)])
+def test_drop_is_lost_when_t_plus_1_falls_in_a_reset(pin, cycles, offset, kept):
+    first = 100 + mbist.RESET_LAG
+    steps = [{"do": "run", "mode": "test", "select": [0],
+              "reset": {"pin": pin, "at": 100, "cycles": cycles},
+              "traffic": [{"memory": 0, "at": first + offset, "addresses": [5], "reads_only": True}],
+              "reads": [{"at": 120, "reg": "ERR", "expect": 0x100 if kept else 0}]}]
+    case = run_case(steps)
+    assert case.verify() == []
+    drops = [line for line in case.script if line[1] == 4]
+    assert len(drops) == 1 and drops[0][4] == 0
+    assert case.block.err == (0x100 if kept else 0)
+
+
+def test_program_error_whose_s_plus_1_falls_in_a_functional_reset_is_kept():
+    steps = [{"do": "run", "mode_value": 0x113, "select": [0], "reset": {"pin": "rst_n", "at": -2, "cycles": 4}},
+             {"do": "wait", "cycles": 10}]
+    case = run_case(steps)
+    assert not case.block.runs and case.block.err == 1
+
+
+# STATUS BIT 7 OF AN ABORT AT THE END OF THE RAW PASS
+@pytest.mark.parametrize("delta", [-3, -2, -1, 0, 1, 2])
+def test_verify_bit_follows_staging_when_an_abort_meets_the_raw_pass_end(delta):
+    block = mbist.Block(2, 5, [[0] * 32] * 2, {0: [mbist.Fault("stuck_column", b=14, v=1)]})
+    config = mbist.RunConfig(mbist.MODE_REPAIR, 3, [0], False, False, True, list(mbist.MARCH_C_MINUS))
+    start = 10
+    raw_end = start + 2 + mbist.pass_length(mbist.program_entries(config.table), [0], 32) - 1 + mbist.DRAIN
+    abort = raw_end + delta
+    block.cuts.append((abort, "abort"))
+    block.begin(start, config)
+    run = block.runs[0]
+    bits = {}
+    for cycle in range(start + 1, abort + 10):
+        block.advance(cycle)
+        if cycle == abort:
+            block.abort(cycle)
+        bits[cycle] = block.status(cycle)
+    staged = delta >= -1
+    assert run.end == abort + mbist.ABORT_END
+    assert (run.results[0].outcome == mbist.OUT_REPAIRED) == staged
+    for cycle, value in bits.items():
+        assert value & 1 == int(cycle <= run.end), cycle
+        assert value >> 7 & 1 == int(staged and raw_end < cycle <= run.end), cycle
