@@ -356,9 +356,12 @@ An abort is a ``CTRL`` write with bit 1 set, accepted in cycle A while a run
 is active. If the run has not ended by cycle A + 1, no operation is issued
 from cycle A + 2, the run ends in cycle E = A + 7 as aborted, and nothing is
 written to the live sets. A repair run whose raw pass has not ended by cycle
-A + 1 stages nothing, and its outcomes read 0. The run reads done, aborted and
-not passed. A run whose end cycle is A + 1 or earlier ends as it would have,
-and the abort has no effect. An abort while no run is active has no effect.
+A + 1 stages nothing, and its outcomes read 0. One whose raw pass has ended by
+then has staged its solution, and ``STATUS`` bit 7 reads 1 from the cycle after
+the raw pass ends to the end of the run. The run reads done, aborted and not
+passed. A run whose end cycle is A + 1 or earlier ends as it would have, and
+the abort has no effect. The power-on flag is still cleared in that case when
+the run is the power-on run. An abort while no run is active has no effect.
 
 Errors
 ------
@@ -376,9 +379,9 @@ PSLVERR.
 
 Errors of the functional ports are described above. ``ERR`` bits are sticky
 and cleared by writing 1. An error event and a clear of the same bit in one
-cycle leave it set. An error event is lost when the first cycle in which its
-bit would read 1 (t + 2 for a dropped access, S + 1 for a program error) falls
-in a register reset.
+cycle leave it set. A dropped access in cycle t is carried from the functional
+domain to the register domain in cycle t + 1, and it is lost from ``ERR`` when
+that cycle falls in a reset of either domain.
 
 Redundancy analysis
 -------------------
@@ -478,8 +481,8 @@ transfer takes two cycles.
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
        flag, [6] the current or last run was the power-on run, [7] the run is
        in its verify pass (from cycle S + 2 of a verify run, and from cycle
-       E + 1 of the raw pass of a repair run that goes on to its verify pass,
-       to the run's end E). 0x20 after a reset of both domains, and a register
+       E + 1 of the raw pass of a repair run that stages its solution, to the
+       run's end E). 0x20 after a reset of both domains, and a register
        reset alone keeps bit 5
    * - 0x014
      - ``ERR``
@@ -669,7 +672,8 @@ Requests that meet
 - A start and a reset: a start while either domain is in reset is refused. A
   functional reset in cycle S + 1 ends the new run as above.
 - An abort and the end of a run: a run whose end cycle is A + 1 or earlier
-  ends as it would have, and the abort has no effect.
+  ends as it would have, and the abort has no effect except on the power-on
+  flag.
 - The power-on start and a software start in one cycle: the power-on start is
   taken.
 - An ``ERR`` event and its clear in one cycle: the bit stays set.
