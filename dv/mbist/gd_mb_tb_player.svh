@@ -408,7 +408,8 @@
 
       // A register reset alone whose first cycle R falls in the run acts as an
       // abort in R - 1, and also cuts a run whose end cycle is R. A functional
-      // reset ends the run in its first cycle, also in the drain of an abort.
+      // reset ends the run in its first cycle, also when that is the abort's
+      // cycle or in its drain.
       preset = -1;
       functional = -1;
       foreach (script_lines[i])
@@ -448,7 +449,7 @@
       cut = abort;
       if (preset >= 0 && (abort < 0 || preset - 1 < abort)) cut = preset - 1;
       cut_end = cut + 7;
-      if (functional > cut && functional < cut_end) cut_end = functional;
+      if (functional >= cut && functional < cut_end) cut_end = functional;
       if (cut >= 0 && expected_end > cut + 1 && (finish != cut_end || !flags[18]))
         fail($sformatf("runs.hex run %0d: abort in case cycle %0d, run ends in %0d, expected %0d", r,
                        cut, finish, cut_end));
