@@ -356,10 +356,11 @@ An abort is a ``CTRL`` write with bit 1 set, accepted in cycle A while a run
 is active. If the run has not ended by cycle A + 1, no operation is issued
 from cycle A + 2, the run ends in cycle E = A + 7 as aborted, and nothing is
 written to the live sets. A repair run whose raw pass has not ended by cycle
-A + 1 stages nothing, and its outcomes read 0. One whose raw pass has ended by
-then has staged its solution, and ``STATUS`` bit 7 reads 1 from the cycle after
-the raw pass ends to the end of the run. The run reads done, aborted and not
-passed. A run whose end cycle is A + 1 or earlier ends as it would have, and
+A + 1 stages nothing, and its outcomes read 0. One whose raw pass ends in
+cycle A + 1 stages its solution but does not go on to its verify pass, so
+``STATUS`` bit 7 stays 0. One whose raw pass has ended by cycle A goes on to
+its verify pass, and bit 7 reads 1 from the cycle after the raw pass ends to
+the end of the run. The run reads done, aborted and not passed. A run whose end cycle is A + 1 or earlier ends as it would have, and
 the abort has no effect. The power-on flag is still cleared in that case when
 the run is the power-on run. An abort while no run is active has no effect.
 
@@ -481,7 +482,7 @@ transfer takes two cycles.
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
        flag, [6] the current or last run was the power-on run, [7] the run is
        in its verify pass (from cycle S + 2 of a verify run, and from cycle
-       E + 1 of the raw pass of a repair run that stages its solution, to the
+       E + 1 of the raw pass of a repair run that goes on to its verify pass, to the
        run's end E). 0x20 after a reset of both domains, and a register
        reset alone keeps bit 5
    * - 0x014
@@ -594,8 +595,9 @@ memories, and it ignores ``MODE`` and ``SELECT``. A ``CTRL`` start in the same
 cycle is refused with PSLVERR.
 
 A reset of either domain alone therefore never starts a new power-on run once
-one has completed. One that cuts the power-on run short leaves the flag set, so
-the run starts again in the first cycle in which both domains are out of reset
+one has completed. One that cuts the power-on run short leaves the flag set,
+unless a ``CTRL`` abort accepted in that run has cleared it, so the run starts
+again in the first cycle in which both domains are out of reset
 and no run is active, and then completes. Until then the pins show the cut run
 as the resets leave it: after a functional reset ``mb_done`` is high and
 ``mb_pass`` low from cycle R + 1 to cycle S + 1 of the new run, and after a
@@ -638,7 +640,7 @@ running test is aborted as by ``CTRL``, with cycle A the cycle before the first
 cycle R of the reset, with one difference: a run whose end cycle E is R is cut
 as well, because its outcomes are reset before its staged sets would be
 written, so nothing is written to the live sets and the power-on flag stays
-set. A ``CTRL`` abort accepted while a run that a register reset aborted still
+set unless a ``CTRL`` abort accepted in the run has cleared it. A ``CTRL`` abort accepted while a run that a register reset aborted still
 drains has no further effect, and the power-on flag stays set. In that drain
 ``STATUS`` reads busy, bit 7 follows the pass as in any run, and bits 1 to 4
 and 6 read 0. The register domain keeps no record of such a run, so it

@@ -849,24 +849,22 @@ class Block:
         return 0, 1
 
     def status(self, cycle):
-        # Bit 7 is 1 from S + 2 in a verify run, and in a repair run whose raw pass staged its
-        # solution from E + 1 of the raw pass, to the run's end. A functional reset clears it in
-        # its first cycle, and one in the drain of a register reset clears busy there as well.
+        # Bit 7 is 1 from S + 2 in a verify run, and in a repair run whose raw pass ended by the
+        # abort's cycle A from E + 1 of the raw pass, to the run's end. A functional reset clears
+        # it in its first cycle, and one in the drain of a register reset clears busy there as well.
         active = self.active(cycle) and not self.drain_cut(cycle)
         run = self.run
         verify = False
         if active and run.config.mode == MODE_VERIFY:
             verify = cycle >= run.start + 2
         elif active and run.config.mode == MODE_REPAIR:
-            verify = self.staged_by(run) and cycle > run.raw_end
+            verify = cycle > run.raw_end
+            if run.abort_at is not None:
+                verify = verify and run.raw_end <= run.abort_at
         if active and run.reset_cut is not None and cycle >= run.reset_cut:
             verify = False
         return (int(active) | int(self.started) << 1 | int(self.done) << 2 | int(self.passed) << 3
                 | int(self.aborted) << 4 | int(self.power_on_flag) << 5 | int(self.auto_run) << 6 | int(verify) << 7)
-
-    @staticmethod
-    def staged_by(run):
-        return run.stage_limit is None or run.raw_end <= run.stage_limit
 
     def irq_status(self):
         drop = self.err >> 8 & 0xFF != 0

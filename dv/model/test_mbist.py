@@ -1062,7 +1062,7 @@ def test_program_error_whose_s_plus_1_falls_in_a_functional_reset_is_kept():
 
 # STATUS BIT 7 OF AN ABORT AT THE END OF THE RAW PASS
 @pytest.mark.parametrize("delta", [-3, -2, -1, 0, 1, 2])
-def test_verify_bit_follows_staging_when_an_abort_meets_the_raw_pass_end(delta):
+def test_verify_bit_when_an_abort_meets_the_raw_pass_end(delta):
     block = mbist.Block(2, 5, [[0] * 32] * 2, {0: [mbist.Fault("stuck_column", b=14, v=1)]})
     config = mbist.RunConfig(mbist.MODE_REPAIR, 3, [0], False, False, True, list(mbist.MARCH_C_MINUS))
     start = 10
@@ -1082,4 +1082,4 @@ def test_verify_bit_follows_staging_when_an_abort_meets_the_raw_pass_end(delta):
     assert (run.results[0].outcome == mbist.OUT_REPAIRED) == staged
     for cycle, value in bits.items():
         assert value & 1 == int(cycle <= run.end), cycle
-        assert value >> 7 & 1 == int(staged and raw_end < cycle <= run.end), cycle
+        assert value >> 7 & 1 == int(delta >= 0 and raw_end < cycle <= run.end), cycle
