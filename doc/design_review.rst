@@ -450,9 +450,72 @@ played by ``dv/mbist/``.
        window, and the power-on run starts again three cycles after the
        reset ends.
      - ``mb7_rst_cut_window``, ``mb6_rst_cut_full``
+   * - MB-12
+     - ``mb_auto`` high. Software aborts the power-on run in cycle E − 1, so
+       the abort has no effect on the run, and a reset of either domain
+       begins in E and cuts it. The abort has cleared the power-on flag in
+       its own cycle, so the power-on run does not start again and the live
+       sets stay as the boot reset left them.
+     - low
+     - None in the design. Software that aborts the power-on run takes over
+       its repair, whether or not the abort shortens the run. The
+       specification now says that the abort clears the flag also when it has
+       no other effect, and the sentences on cut power-on runs name the
+       exception.
+     - ``r_poweron_abort_end_rst``, ``r_poweron_abort_end_preset`` (both also
+       at the full build), ``mb9_poweron_abort_before_rst``,
+       ``mb9_poweron_abort_in_rst``
+   * - MB-13
+     - A functional access is dropped in cycle t of a run, and a reset of
+       either domain begins in t + 1. The drop is carried to ``ERR`` in
+       t + 1, so the functional reset clears it on the way or the register
+       reset holds ``ERR``, and the bit never reads 1.
+     - low
+     - None in the design. Both resets stop the traffic or the software that
+       would act on the bit. The specification now states that such a drop
+       is lost.
+     - ``r_drop_before_rst``, ``r_drop_in_preset`` (both also at the full
+       build), ``mb9_drop_rst_edges``, ``mb9_drop_preset_edges``
+   * - MB-14
+     - ``presetn`` aborts a run, and ``rst_n`` begins in its drain. The
+       register domain no longer holds the run, so ``STATUS`` reads not busy
+       from the functional reset's first cycle and nothing is recorded, where
+       a functional reset in any other run reads busy in that cycle and
+       records done and aborted.
+     - low
+     - None in the design. The register reset has already returned every
+       result, so there is nothing to record. The specification now states
+       the outcome, and also that a register reset in the drain of a
+       ``CTRL`` abort records nothing.
+     - ``mb8_preset_drain_rst`` (also at the full build),
+       ``mb8_preset_drain_rst_raw``, ``mb8_preset_drain_rst_verify``,
+       ``mb9_abort_preset_drain_rst``, ``r_abort_drain_preset``,
+       ``r_abort_drain_rst``, ``mb8_abort_preset_drain``
+   * - MB-15
+     - A ``CTRL`` abort in cycle E − 1 of a repair run's raw pass. The raw
+       pass ends in A + 1 and stages its solution, but the sequencer has
+       taken the abort before the verify pass begins, so ``STATUS`` bit 7
+       never rises. The specification did not say whether such a run goes on
+       to its verify pass.
+     - low
+     - None in the design. The specification now states that the run stages
+       its solution and does not go on to its verify pass, and that bit 7
+       reads 1 only after an abort taken from the raw pass's end cycle on.
+     - ``mb9_verify_bit_abort_2_before_raw_end``,
+       ``mb9_verify_bit_abort_1_before_raw_end``,
+       ``mb9_verify_bit_abort_at_raw_end``,
+       ``mb9_verify_bit_abort_after_raw_end``
 
 MB-7 to MB-11 were found by working cases through the MB-6 change: resets
 that meet, a register reset in each cycle around a run's end and a start,
 aborts in the drain and changes of ``mb_auto``. The same cases showed that a
 register reset whose first cycle is S + 1 loses the start, which the
 specification now states (``mb7_start_lost``, ``mb7_poweron_lost``).
+
+MB-12 to MB-15 were found at release, by working resets, aborts and drops in
+each cycle around a run's start, the raw pass's end, the run's end and an
+abort's drain through the RTL, and by the cases of resets that meet a run
+(``mb8_*``). Each was shown by a case that the model predicts. None needed a
+change of the RTL. The same work found that the model recorded a run that a
+register reset meets in the drain of a ``CTRL`` abort, which the
+specification forbids, and the model was fixed.
