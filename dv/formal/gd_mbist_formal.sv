@@ -1,4 +1,4 @@
-// Ownership of the line buffers at the storage of the reduced-build memory BIST and repair engine.
+// Ownership and functional path of the line buffers of the reduced-build memory BIST and repair engine.
 module gd_mbist_formal (
     input wire        clk,
     input wire        rst_n,
@@ -60,21 +60,43 @@ module gd_mbist_formal (
   endfunction
 
   // Logical bit i goes to the i-th physical column that is not skipped, other columns hold 0.
+  // The count is six bits wide, because a 32-bit count slows the solver several times over.
   function automatic [MB_PHYS_W-1:0] spread;
     input [MB_DATA_W-1:0] data;
     input [MB_REP_W-1:0] set;
     integer p;
-    integer next_bit;
+    reg [MB_COL_W-1:0] next_bit;
     reg skipped;
     begin
       spread   = {MB_PHYS_W{1'b0}};
-      next_bit = 0;
+      next_bit = {MB_COL_W{1'b0}};
       for (p = 0; p < MB_PHYS_W; p = p + 1) begin
         skipped = (set[MB_REP_COL0_V] && set[MB_REP_COL0+:MB_COL_W] == p) ||
             (set[MB_REP_COL1_V] && set[MB_REP_COL1+:MB_COL_W] == p);
         if (!skipped) begin
           if (next_bit < MB_DATA_W) spread[p] = data[next_bit];
-          next_bit = next_bit + 1;
+          next_bit = next_bit + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Logical bit i comes from the i-th physical column that is not skipped.
+  function automatic [MB_DATA_W-1:0] gather;
+    input [MB_PHYS_W-1:0] word;
+    input [MB_REP_W-1:0] set;
+    integer p;
+    reg [MB_COL_W-1:0] next_bit;
+    reg skipped;
+    begin
+      gather   = {MB_DATA_W{1'b0}};
+      next_bit = {MB_COL_W{1'b0}};
+      for (p = 0; p < MB_PHYS_W; p = p + 1) begin
+        skipped = (set[MB_REP_COL0_V] && set[MB_REP_COL0+:MB_COL_W] == p) ||
+            (set[MB_REP_COL1_V] && set[MB_REP_COL1+:MB_COL_W] == p);
+        if (!skipped) begin
+          if (next_bit < MB_DATA_W) gather[next_bit] = word[p];
+          next_bit = next_bit + 1'b1;
         end
       end
     end
@@ -173,8 +195,9 @@ module gd_mbist_formal (
   end
 
   // SEQUENCER INVARIANTS
-  // Operations are issued only in a march state of a run, and a run owns no memory outside it.
-  // They let the induction discard sequencer states that no reset reaches.
+  // Operations are issued only in a march state of a run, a run owns exactly the memories it
+  // selected and no memory outside it, and the staged set is in use only inside a run. They let
+  // the induction discard sequencer states that no reset reaches.
   wire seq_busy = dut.u_seq.busy_q;
   wire [2:0] seq_state = dut.u_seq.state_q;
 
@@ -183,6 +206,8 @@ module gd_mbist_formal (
       p_op_in_march : assert (!dut.seq_op_valid || (seq_state == SEQ_MARCH && seq_busy));
       p_state_in_run : assert (seq_state == SEQ_IDLE || seq_busy);
       p_owned_in_run : assert (dut.seq_owned == 2'b00 || seq_busy);
+      p_owned_is_select : assert (!seq_busy || dut.seq_owned == dut.seq_select);
+      p_staged_in_run : assert (!dut.seq_use_staged || seq_busy);
     end
   end
 
@@ -197,6 +222,8 @@ module gd_mbist_formal (
       wire [MB_MACRO_W-1:0] word = dut.g_mem[k].u_ram.u_sram.g_array.u_ram.mem[watch_addr];
       wire [MB_DATA_W-1:0] spare = dut.g_mem[k].u_ram.spare_q[watch_spare*MB_DATA_W+:MB_DATA_W];
       wire [MB_REP_W-1:0] rep_use = dut.g_mem[k].u_ram.rep_use;
+      wire [MB_PHYS_W-1:0] pin_rdata = dut.g_mem[k].u_ram.u_sram.g_array.u_ram.rd_out[MB_PHYS_W-1:0];
+      wire [MB_DATA_W*8-1:0] spare_rows = dut.g_mem[k].u_ram.spare_q;
       wire busy = mb_busy[k];
       wire fn_write = fn_en[k] && fn_we[k];
       wire test_write = op_valid_s2 && op_write_s2;
@@ -253,6 +280,73 @@ module gd_mbist_formal (
       a_owned_spare :
       assert property (@(posedge clk) !owned_q || spare_kept);
 
+      // Functional request through the live set
+      wire [MB_REP_W-1:0] live = dut.rep_live[k*MB_REP_W+:MB_REP_W];
+      wire [ADDR_W-1:0] fn_addr_k = fn_addr[k*ADDR_W+:ADDR_W];
+      wire [MB_DATA_W-1:0] fn_wdata_k = fn_wdata[k*MB_DATA_W+:MB_DATA_W];
+      wire [MB_DATA_W-1:0] fn_rdata_k = fn_rdata[k*MB_DATA_W+:MB_DATA_W];
+      wire [MB_ROW_W-1:0] fn_row = fn_addr_k[ADDR_W-1:MB_WORD_SEL_W];
+      wire fn_match0 = live[MB_REP_ROW0_V] && live[MB_REP_ROW0+:MB_ROW_W] == fn_row;
+      wire fn_match1 = live[MB_REP_ROW1_V] && live[MB_REP_ROW1+:MB_ROW_W] == fn_row;
+      wire fn_hit = fn_match0 || fn_match1;
+      wire [2:0] fn_slot = {!fn_match0, fn_addr_k[MB_WORD_SEL_W-1:0]};  // entry 0 first
+      wire fn_access = pin_en == fn_en[k] && (!pin_en || (pin_we == fn_we[k] &&
+          pin_addr == fn_addr_k && (!pin_we || pin_wdata == {1'b0, spread(fn_wdata_k, live)})));
+
+      // Functional spare write and read of the cycle before, and the read of two cycles before
+      reg free_q = 1'b0;
+      reg fn_spare_write_q;
+      reg [MB_DATA_W-1:0] fn_spare_data_q;
+      reg fn_read_s1 = 1'b0;
+      reg fn_read_s2 = 1'b0;
+      reg fn_hit_s1;
+      reg fn_hit_s2;
+      reg [MB_DATA_W-1:0] fn_spare_s1;
+      reg [MB_DATA_W-1:0] fn_spare_s2;
+      reg [MB_REP_W-1:0] fn_set_s1;
+      reg [MB_REP_W-1:0] fn_set_s2;
+      reg [MB_PHYS_W-1:0] pin_rdata_s2;
+
+      always @(posedge clk) begin
+        free_q           <= checking && !busy;
+        fn_spare_write_q <= up && fn_write && fn_hit && fn_slot == watch_spare;
+        fn_spare_data_q  <= fn_wdata_k;
+        fn_read_s1       <= checking && up && !busy && fn_en[k] && !fn_we[k];
+        fn_hit_s1        <= fn_hit;
+        fn_spare_s1      <= spare_rows[fn_slot*MB_DATA_W+:MB_DATA_W];
+        fn_set_s1        <= live;
+        fn_read_s2       <= fn_read_s1 && up;
+        fn_hit_s2        <= fn_hit_s1;
+        fn_spare_s2      <= fn_spare_s1;
+        fn_set_s2        <= fn_set_s1;
+        pin_rdata_s2     <= pin_rdata;
+      end
+
+      wire fn_spare_kept = fn_spare_write_q ? spare == fn_spare_data_q : spare == spare_q;
+      wire [MB_DATA_W-1:0] fn_read_expect = fn_hit_s2 ? fn_spare_s2 :
+          gather(pin_rdata_s2, fn_set_s2);
+
+      always @(*) begin
+        if (checking && up && !busy) begin
+          p_free_access_is_functional : assert (fn_access);
+        end
+        if (free_q) begin
+          p_free_spare : assert (fn_spare_kept);
+        end
+        if (fn_read_s2 && up) begin
+          p_free_read_data : assert (fn_rdata_k == fn_read_expect);
+        end
+      end
+
+      a_free_access_is_functional :
+      assert property (@(posedge clk) !(checking && up && !busy) || fn_access);
+
+      a_free_spare :
+      assert property (@(posedge clk) !free_q || fn_spare_kept);
+
+      a_free_read_data :
+      assert property (@(posedge clk) !(fn_read_s2 && up) || fn_rdata_k == fn_read_expect);
+
       // REACH
       always @(*) begin
         if (checking && up && busy) begin
@@ -264,6 +358,18 @@ module gd_mbist_formal (
         if (owned_q) begin
           c_word_written : cover (word != word_q);
           c_spare_written : cover (spare != spare_q);
+        end
+        if (checking && up && !busy) begin
+          c_free_write_row_and_column :
+          cover (fn_write && fn_hit && (live[MB_REP_COL0_V] || live[MB_REP_COL1_V]));
+        end
+        if (free_q) begin
+          c_free_spare_written : cover (fn_spare_write_q && spare != spare_q);
+        end
+        if (fn_read_s2 && up) begin
+          c_free_read_spare_row : cover (fn_hit_s2 && fn_rdata_k != {MB_DATA_W{1'b0}});
+          c_free_read_shifted :
+          cover (!fn_hit_s2 && fn_set_s2[MB_REP_COL0_V] && fn_rdata_k != {MB_DATA_W{1'b0}});
         end
       end
     end

@@ -1,4 +1,4 @@
-// Bound checker of gd_mbist: what reaches each memory's storage and spare rows while it is owned.
+// Bound checker of gd_mbist: what reaches each memory's storage and spare rows, owned or free.
 module gd_mbist_chk #(
     parameter integer NMEM   = 4,
     parameter integer ADDR_W = 11
@@ -9,7 +9,11 @@ module gd_mbist_chk #(
     input logic [                  NMEM-1:0] fn_we,
     input logic [           NMEM*ADDR_W-1:0] fn_addr,
     input logic [               NMEM*36-1:0] fn_wdata,
+    input logic [               NMEM*36-1:0] fn_rdata,
     input logic [                  NMEM-1:0] mb_busy,
+    input logic                              seq_busy,
+    input logic [                  NMEM-1:0] seq_select,
+    input logic                              seq_use_staged,
     input logic                              seq_op_valid,
     input logic                              seq_op_write,
     input logic                              seq_op_invert,
@@ -81,6 +85,37 @@ module gd_mbist_chk #(
     end
   endfunction
 
+  // Logical bit i comes from the i-th physical column that is not skipped.
+  function automatic logic [MB_DATA_W-1:0] gather(input logic [MB_PHYS_W-1:0] word,
+                                                  input logic [MB_REP_W-1:0] set);
+    logic [MB_PHYS_W-1:0] skip;
+    int bit_index;
+    skip = '0;
+    if (set[MB_REP_COL0_V] && set[MB_REP_COL0+:MB_COL_W] <= MB_COL_LAST)
+      skip[set[MB_REP_COL0+:MB_COL_W]] = 1'b1;
+    if (set[MB_REP_COL1_V] && set[MB_REP_COL1+:MB_COL_W] <= MB_COL_LAST)
+      skip[set[MB_REP_COL1+:MB_COL_W]] = 1'b1;
+    gather = '0;
+    bit_index = 0;
+    for (int column = 0; column < MB_PHYS_W; column++) begin
+      if (!skip[column]) begin
+        if (bit_index < MB_DATA_W) gather[bit_index] = word[column];
+        bit_index++;
+      end
+    end
+  endfunction
+
+  // Spare word taken by an access, {hit, entry, word in the row}. Entry 0 wins when both match.
+  function automatic logic [3:0] spare_slot(input logic [ADDR_W-1:0] addr,
+                                            input logic [MB_REP_W-1:0] set);
+    logic [MB_ROW_W-1:0] row;
+    row = addr[ADDR_W-1:MB_WORD_SEL_W];
+    if (set[MB_REP_ROW0_V] && set[MB_REP_ROW0+:MB_ROW_W] == row) spare_slot = {2'b10, addr[1:0]};
+    else if (set[MB_REP_ROW1_V] && set[MB_REP_ROW1+:MB_ROW_W] == row)
+      spare_slot = {2'b11, addr[1:0]};
+    else spare_slot = 4'b0000;
+  endfunction
+
   // Every spare word keeps its value, except the word of the test write's position in its row,
   // which may take the write's logical data.
   function automatic logic spares_kept(input logic [SPARE_WORDS*MB_DATA_W-1:0] rows_then,
@@ -146,6 +181,18 @@ module gd_mbist_chk #(
   a_reset_frees_memories :
   assert property (disable iff (!known) !up |-> mb_busy == '0);
 
+  // RUN STATE
+  // A memory is owned and the staged set is in use only inside a run, and a run owns exactly the
+  // memories it selected. The formal harness needs these to discard states no reset reaches.
+  a_owned_in_run :
+  assert property (disable iff (!known) mb_busy != '0 |-> seq_busy);
+
+  a_owned_is_select :
+  assert property (disable iff (!known) seq_busy |-> mb_busy == seq_select);
+
+  a_staged_in_run :
+  assert property (disable iff (!known) seq_use_staged |-> seq_busy);
+
   // PER MEMORY
   genvar k;
   for (k = 0; k < NMEM; k++) begin : g_own
@@ -153,6 +200,7 @@ module gd_mbist_chk #(
     logic                             pin_we;
     logic [               ADDR_W-1:0] pin_addr;
     logic [           MB_MACRO_W-1:0] pin_wdata;
+    logic [            MB_PHYS_W-1:0] pin_rdata;
     logic [SPARE_WORDS*MB_DATA_W-1:0] spare_rows;
     logic [             MB_REP_W-1:0] rep_use;
     logic [             MB_REP_W-1:0] live;
@@ -165,6 +213,20 @@ module gd_mbist_chk #(
     logic                             verify_write_q;
     logic [                      1:0] verify_word_q;
     logic [            MB_DATA_W-1:0] verify_data_q;
+    logic [            MB_DATA_W-1:0] fn_rdata_k;
+    logic [                      3:0] fn_slot;
+    logic [SPARE_WORDS*MB_DATA_W-1:0] fn_spare_rows;
+    logic [SPARE_WORDS*MB_DATA_W-1:0] fn_spare_rows_q;
+    logic                             fn_read_s1;
+    logic                             fn_read_s2;
+    logic                             fn_hit_s1;
+    logic                             fn_hit_s2;
+    logic [            MB_DATA_W-1:0] fn_spare_s1;
+    logic [            MB_DATA_W-1:0] fn_spare_s2;
+    logic [             MB_REP_W-1:0] fn_set_s1;
+    logic [             MB_REP_W-1:0] fn_set_s2;
+    logic [            MB_PHYS_W-1:0] pin_rdata_s2;
+    logic [            MB_DATA_W-1:0] fn_read_expect;
 
     // The checker has one port list for every NMEM, so the storage pins and spare rows of
     // memory k are read by name from the bound gd_mbist.
@@ -173,11 +235,13 @@ module gd_mbist_chk #(
       assign pin_we    = g_mem[k].u_ram.u_sram.g_macro.u_ram.we_in;
       assign pin_addr  = g_mem[k].u_ram.u_sram.g_macro.u_ram.addr_in;
       assign pin_wdata = g_mem[k].u_ram.u_sram.g_macro.u_ram.wd_in;
+      assign pin_rdata = g_mem[k].u_ram.u_sram.g_macro.u_ram.rd_out[MB_PHYS_W-1:0];
     end else begin : g_array
       assign pin_en    = g_mem[k].u_ram.u_sram.g_array.u_ram.ce_in;
       assign pin_we    = g_mem[k].u_ram.u_sram.g_array.u_ram.we_in;
       assign pin_addr  = g_mem[k].u_ram.u_sram.g_array.u_ram.addr_in;
       assign pin_wdata = g_mem[k].u_ram.u_sram.g_array.u_ram.wd_in;
+      assign pin_rdata = g_mem[k].u_ram.u_sram.g_array.u_ram.rd_out[MB_PHYS_W-1:0];
     end
 
     assign spare_rows = g_mem[k].u_ram.spare_q;
@@ -188,6 +252,15 @@ module gd_mbist_chk #(
     assign test_write = op_valid_s2 && op_write_s2;
     assign test_wdata = {1'b0, op_raw_s2 ? op_word_s2 : spread(op_word_s2[MB_DATA_W-1:0], rep_use)};
     assign fn_wdata_pins = {1'b0, spread(fn_wdata_k, live)};
+    assign fn_rdata_k = fn_rdata[k*MB_DATA_W+:MB_DATA_W];
+    assign fn_slot = spare_slot(fn_addr_k, live);
+
+    // Spare rows after the functional access of the cycle, which is ignored in reset
+    always_comb begin
+      fn_spare_rows = spare_rows;
+      if (up && fn_en[k] && fn_we[k] && fn_slot[3])
+        fn_spare_rows[fn_slot[2:0]*MB_DATA_W+:MB_DATA_W] = fn_wdata_k;
+    end
 
     // Spare rows and the verify-pass write of the cycle before
     always @(posedge clk) begin
@@ -196,6 +269,23 @@ module gd_mbist_chk #(
       verify_word_q  <= op_addr_s2[1:0];
       verify_data_q  <= op_word_s2[MB_DATA_W-1:0];
     end
+
+    // Functional read, with the spare word and the live set of its cycle and the storage output
+    // of the cycle after it
+    always @(posedge clk) begin
+      fn_spare_rows_q <= fn_spare_rows;
+      fn_read_s1      <= up && !mb_busy[k] && fn_en[k] && !fn_we[k];
+      fn_hit_s1       <= fn_slot[3];
+      fn_spare_s1     <= spare_rows[fn_slot[2:0]*MB_DATA_W+:MB_DATA_W];
+      fn_set_s1       <= live;
+      fn_read_s2      <= fn_read_s1 && up;
+      fn_hit_s2       <= fn_hit_s1;
+      fn_spare_s2     <= fn_spare_s1;
+      fn_set_s2       <= fn_set_s1;
+      pin_rdata_s2    <= pin_rdata;
+    end
+
+    assign fn_read_expect = fn_hit_s2 ? fn_spare_s2 : gather(pin_rdata_s2, fn_set_s2);
 
     // OWNED MEMORY
     a_owned_access_is_test :
@@ -227,6 +317,13 @@ module gd_mbist_chk #(
         !mb_busy[k] |-> pin_en == fn_en[k] && (!pin_en || (pin_we == fn_we[k] &&
         pin_addr == fn_addr_k && (!pin_we || pin_wdata == fn_wdata_pins))));
 
+    a_free_spare_rows :
+    assert property (disable iff (!known) !mb_busy[k] |=> spare_rows == fn_spare_rows_q);
+
+    // A read of cycle t is read at the storage output in t + 1 and leaves on fn_rdata in t + 2.
+    a_free_read_data :
+    assert property (disable iff (!known || !up) fn_read_s2 |-> fn_rdata_k == fn_read_expect);
+
     a_reset_no_access :
     assert property (disable iff (!known) !up |-> !pin_en);
 
@@ -242,6 +339,18 @@ module gd_mbist_chk #(
     cover property (disable iff (!known || !up)
         mb_busy[k] && test_write && !op_raw_s2 ##1 spare_rows != spare_rows_q);
 
+    c_free_write_row_and_column :
+    cover property (disable iff (!known || !up)
+        !mb_busy[k] && fn_en[k] && fn_we[k] && fn_slot[3] &&
+        (live[MB_REP_COL0_V] || live[MB_REP_COL1_V]));
+
+    c_free_read_spare_row :
+    cover property (disable iff (!known || !up) fn_read_s2 && fn_hit_s2 && fn_rdata_k != '0);
+
+    c_free_read_shifted :
+    cover property (disable iff (!known || !up)
+        fn_read_s2 && !fn_hit_s2 && fn_set_s2[MB_REP_COL0_V] && fn_rdata_k != '0);
+
     c_reset_ends_run :
     cover property (disable iff (!known) $fell(mb_busy[k]) && !up);
   end
@@ -252,20 +361,24 @@ bind gd_mbist gd_mbist_chk #(
     .NMEM  (NMEM),
     .ADDR_W(ADDR_W)
 ) u_mbist_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .fn_en        (fn_en),
-    .fn_we        (fn_we),
-    .fn_addr      (fn_addr),
-    .fn_wdata     (fn_wdata),
-    .mb_busy      (mb_busy),
-    .seq_op_valid (seq_op_valid),
-    .seq_op_write (seq_op_write),
-    .seq_op_invert(seq_op_invert),
-    .seq_op_index (seq_op_index),
-    .seq_op_down  (seq_op_down),
-    .seq_fast_row (seq_fast_row),
-    .seq_bg       (seq_bg),
-    .seq_raw      (seq_raw),
-    .rep_live     (rep_live)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fn_en         (fn_en),
+    .fn_we         (fn_we),
+    .fn_addr       (fn_addr),
+    .fn_wdata      (fn_wdata),
+    .fn_rdata      (fn_rdata),
+    .mb_busy       (mb_busy),
+    .seq_busy      (seq_busy),
+    .seq_select    (seq_select),
+    .seq_use_staged(seq_use_staged),
+    .seq_op_valid  (seq_op_valid),
+    .seq_op_write  (seq_op_write),
+    .seq_op_invert (seq_op_invert),
+    .seq_op_index  (seq_op_index),
+    .seq_op_down   (seq_op_down),
+    .seq_fast_row  (seq_fast_row),
+    .seq_bg        (seq_bg),
+    .seq_raw       (seq_raw),
+    .rep_live      (rep_live)
 );
