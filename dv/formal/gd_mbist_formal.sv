@@ -15,8 +15,9 @@ module gd_mbist_formal (
     input wire [31:0] pwdata,
     input wire [ 3:0] pstrb,
     input wire [ 2:0] pprot,
-    input wire [ 4:0] watch_addr_in,  // taken in the first cycle and held
-    input wire [ 2:0] watch_spare_in  // taken in the first cycle and held
+    input wire [ 4:0] watch_addr_in,   // taken in the first cycle and held
+    input wire [ 2:0] watch_spare_in,  // taken in the first cycle and held
+    input wire [ 5:0] watch_bit_in     // taken in the first cycle and held
 );
 
   localparam integer NMEM = 2;
@@ -81,22 +82,27 @@ module gd_mbist_formal (
     end
   endfunction
 
-  // Logical bit i comes from the i-th physical column that is not skipped.
-  function automatic [MB_DATA_W-1:0] gather;
-    input [MB_PHYS_W-1:0] word;
+  // Physical column of logical bit i, the i-th column that is not skipped
+  function automatic [MB_COL_W-1:0] column_of;
+    input [MB_COL_W-1:0] index;
     input [MB_REP_W-1:0] set;
     integer p;
-    reg [MB_COL_W-1:0] next_bit;
+    reg [MB_COL_W-1:0] seen;
+    reg found;
     reg skipped;
     begin
-      gather   = {MB_DATA_W{1'b0}};
-      next_bit = {MB_COL_W{1'b0}};
+      column_of = {MB_COL_W{1'b0}};
+      seen = {MB_COL_W{1'b0}};
+      found = 1'b0;
       for (p = 0; p < MB_PHYS_W; p = p + 1) begin
         skipped = (set[MB_REP_COL0_V] && set[MB_REP_COL0+:MB_COL_W] == p) ||
             (set[MB_REP_COL1_V] && set[MB_REP_COL1+:MB_COL_W] == p);
-        if (!skipped) begin
-          if (next_bit < MB_DATA_W) gather[next_bit] = word[p];
-          next_bit = next_bit + 1'b1;
+        if (!skipped && !found) begin
+          if (seen == index) begin
+            column_of = p;
+            found = 1'b1;
+          end
+          seen = seen + 1'b1;
         end
       end
     end
@@ -144,13 +150,14 @@ module gd_mbist_formal (
   // POWER-UP AND FUNCTIONAL DOMAIN RESET
   // The domain is in reset from the third clock after rst_n falls to the third clock after it
   // rises. Both pins are low for the first three cycles, and free from then on.
-  reg  [       2:0] cycles = 3'd0;
-  reg  [       2:0] rst_pins;
-  reg  [ADDR_W-1:0] watch_addr;
-  reg  [       2:0] watch_spare;
+  reg  [         2:0] cycles = 3'd0;
+  reg  [         2:0] rst_pins;
+  reg  [  ADDR_W-1:0] watch_addr;
+  reg  [         2:0] watch_spare;
+  reg  [MB_COL_W-1:0] watch_bit;
 
-  wire              checking = cycles >= POWER_UP[2:0];
-  wire              up = rst_pins[2];
+  wire                checking = cycles >= POWER_UP[2:0];
+  wire                up = rst_pins[2];
 
   always @(posedge clk) begin
     if (cycles != 3'd7) cycles <= cycles + 3'd1;
@@ -158,6 +165,7 @@ module gd_mbist_formal (
     if (cycles == 3'd0) begin
       watch_addr  <= watch_addr_in;
       watch_spare <= watch_spare_in;
+      watch_bit   <= watch_bit_in;
     end
   end
 
@@ -291,7 +299,9 @@ module gd_mbist_formal (
       wire fn_hit = fn_match0 || fn_match1;
       wire [2:0] fn_slot = {!fn_match0, fn_addr_k[MB_WORD_SEL_W-1:0]};  // entry 0 first
       wire fn_access = pin_en == fn_en[k] && (!pin_en || (pin_we == fn_we[k] &&
-          pin_addr == fn_addr_k && (!pin_we || pin_wdata == {1'b0, spread(fn_wdata_k, live)})));
+          pin_addr == fn_addr_k && (!pin_we || pin_wdata == {1'b0, spread(
+          fn_wdata_k, live
+      )})));
 
       // Functional spare write and read of the cycle before, and the read of two cycles before
       reg free_q = 1'b0;
@@ -323,8 +333,13 @@ module gd_mbist_formal (
       end
 
       wire fn_spare_kept = fn_spare_write_q ? spare == fn_spare_data_q : spare == spare_q;
-      wire [MB_DATA_W-1:0] fn_read_expect = fn_hit_s2 ? fn_spare_s2 :
-          gather(pin_rdata_s2, fn_set_s2);
+      // The read data is compared at one watched bit, because comparing all 36 bits makes the
+      // proof about half again as long.
+      wire watch_read = fn_read_s2 && up && watch_bit < MB_DATA_W;
+      wire fn_read_expect = fn_hit_s2 ? fn_spare_s2[watch_bit] : pin_rdata_s2[column_of(
+          watch_bit, fn_set_s2
+      )];
+      wire fn_read_bit = fn_rdata_k[watch_bit];
 
       always @(*) begin
         if (checking && up && !busy) begin
@@ -333,8 +348,8 @@ module gd_mbist_formal (
         if (free_q) begin
           p_free_spare : assert (fn_spare_kept);
         end
-        if (fn_read_s2 && up) begin
-          p_free_read_data : assert (fn_rdata_k == fn_read_expect);
+        if (watch_read) begin
+          p_free_read_data : assert (fn_read_bit == fn_read_expect);
         end
       end
 
@@ -345,7 +360,7 @@ module gd_mbist_formal (
       assert property (@(posedge clk) !free_q || fn_spare_kept);
 
       a_free_read_data :
-      assert property (@(posedge clk) !(fn_read_s2 && up) || fn_rdata_k == fn_read_expect);
+      assert property (@(posedge clk) !watch_read || fn_read_bit == fn_read_expect);
 
       // REACH
       always @(*) begin
