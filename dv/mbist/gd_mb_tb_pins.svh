@@ -6,7 +6,6 @@
   bit pins_from_trace;
   int pins_errors;
   int pins_seen[NMEM];
-  int pins_optional_missed[NMEM];
 
   initial begin
     pins_checking = 1'b0;
@@ -26,13 +25,11 @@
     pins_checking = 1'b1;
     for (int k = 0; k < NMEM; k++) begin
       pins_seen[k] = 0;
-      pins_optional_missed[k] = 0;
     end
   endfunction
 
   typedef struct {
     bit valid;
-    bit optional;
     bit write;
     int address;
     macro_word_t data;
@@ -56,10 +53,8 @@
       return;
     end
     if (seen.size() == 0) begin
-      if (wanted.optional) pins_optional_missed[k]++;
-      else
-        pins_fail($sformatf("memory %0d: no storage access in cycle %0d, expected %s (%s)", k, t,
-                            describe(wanted.write, wanted.address, wanted.data), wanted.source));
+      pins_fail($sformatf("memory %0d: no storage access in cycle %0d, expected %s (%s)", k, t,
+                          describe(wanted.write, wanted.address, wanted.data), wanted.source));
       return;
     end
     if (seen[0].write !== wanted.write || seen[0].address != wanted.address ||
@@ -79,7 +74,6 @@
     int background;
     bit verify;
     wanted.valid = 1'b0;
-    wanted.optional = 1'b0;
     wanted.data_known = 1'b1;
     slot = t % FN_SLOTS;
     if (fn.accepted[k][slot]) begin
@@ -87,7 +81,6 @@
       wanted.write = fn.driven_request[k][slot].write;
       wanted.address = fn.driven_request[k][slot].address;
       wanted.data = shift_word(fn.driven_request[k][slot].data, live_cols[k][15:0]);
-      wanted.optional = !wanted.write && in_spare_row(live_rows[k], wanted.address);
       wanted.source = "functional";
     end else if (plan_select[k] && t < plan_pin_cut &&
                  plan_op(t - MB_PORT_LAG, write, address, inverse, background, verify)) begin
@@ -95,7 +88,6 @@
       wanted.write = write;
       wanted.address = address;
       wanted.data = plan_word(k, background, address, inverse, verify);
-      wanted.optional = !write && verify && in_spare_row(plan_rows[k], address);
       wanted.data_known = !verify || t < plan_loose;
       wanted.source = $sformatf("%s pass, background %0d", verify ? "verify" : "raw", background);
     end

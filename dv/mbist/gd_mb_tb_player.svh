@@ -182,7 +182,6 @@
     expected_access_t wanted;
     int when;
     wanted.valid = 1'b0;
-    wanted.optional = 1'b0;
     wanted.data_known = 1'b1;
     while (trace_have[k]) begin
       when = case_base + int'(trace_line[k][95:64]);
@@ -193,7 +192,6 @@
     end
     if (!trace_have[k] || when != t) return wanted;
     wanted.valid = 1'b1;
-    wanted.optional = trace_line[k][60];
     wanted.data_known = !trace_line[k][61];
     wanted.write = trace_line[k][56];
     wanted.address = int'(trace_line[k][50:40]);

@@ -311,13 +311,6 @@ module tb_mbist #(
     end
   endfunction
 
-  function automatic bit in_spare_row(input logic [31:0] rows, input int address);
-    int row;
-    row = address / 4;
-    return (rows[15] && int'(rows[ADDR_W-3:0]) == row) ||
-           (rows[31] && int'(rows[ADDR_W+13:16]) == row);
-  endfunction
-
   function automatic void forget_all();
     for (int k = 0; k < NMEM; k++) fn.forget(k);
   endfunction
@@ -338,19 +331,15 @@ module tb_mbist #(
 
   function automatic void finish_test();
     int storage;
-    int optional;
     int reads;
     storage = 0;
-    optional = 0;
     reads = 0;
     for (int k = 0; k < NMEM; k++) begin
       storage += pins_seen[k];
-      optional += pins_optional_missed[k];
       reads += fn.reads_checked[k];
     end
-    $display(
-        "checked %0d storage accesses (%0d optional reads absent), %0d functional reads, %0d APB transfers",
-        storage, optional, reads, apb.transfers);
+    $display("checked %0d storage accesses, %0d functional reads, %0d APB transfers", storage, reads,
+             apb.transfers);
     if (failures == 0) $display("PASS %s", run_name);
     else $display("FAIL %s: %s", run_name, first_failure);
     $finish;

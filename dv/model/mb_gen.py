@@ -26,8 +26,8 @@ def fault_line(memory, fault):
             f"{fault.p:02x}{fault.v:02x}{0:04x}{fault.t:08x}")
 
 
-def trace_line(cycle, we, address, data, optional=False, loose=False):
-    return f"{cycle:08x}{int(loose) << 61 | int(optional) << 60 | we << 56 | address << 40 | data:016x}"
+def trace_line(cycle, we, address, data, loose=False):
+    return f"{cycle:08x}{int(loose) << 61 | we << 56 | address << 40 | data:016x}"
 
 
 def run_line(run):

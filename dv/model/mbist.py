@@ -557,7 +557,7 @@ class Memory:
         slot = repair.row_entry(address >> 2)
         if write:
             word = shift_word(data & DATA_MASK, skip)
-            self.trace.append((cycle, 1, address, word, False, loose))
+            self.trace.append((cycle, 1, address, word, loose))
             self.storage.write(cycle, address, word)
             if slot is not None:
                 # The design may write through the reset solution and leave the spare word as it
@@ -565,9 +565,8 @@ class Memory:
                 self.spare[slot][address & 3] = data & DATA_MASK
                 self.spare_written[slot][address & 3] = not loose
             return None
-        # The spec leaves open whether a spare-row hit also reads the storage. The read is listed
-        # and marked optional, so either design passes the trace check.
-        self.trace.append((cycle, 0, address, 0) if slot is None else (cycle, 0, address, 0, True))
+        # A spare-row hit still reads the storage, and the spare word is returned.
+        self.trace.append((cycle, 0, address, 0))
         word = self.storage.read(cycle, address)
         if slot is None:
             return unshift_word(word, skip)

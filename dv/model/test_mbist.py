@@ -6,7 +6,7 @@ import random
 
 import pytest
 
-from model import mbist
+from model import mb_gen, mbist
 from model.mbist import ModelError, RepairSet
 
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases", "mbist")
@@ -340,6 +340,41 @@ def test_repaired_access_uses_spare_rows():
     assert memory.storage.words[1] == 1 << 5 | 1 << 36
 
 
+# SPARE-ROW READS AT THE STORAGE
+def test_spare_row_read_also_reads_the_storage():
+    memory = mbist.Memory([0] * 32, [])
+    repair = RepairSet.of(rows=[2])
+    memory.repaired(5, True, 9, repair, 0x123)
+    assert memory.repaired(6, False, 9, repair) == 0x123
+    assert memory.repaired(7, False, 4, repair) == 0
+    assert memory.trace == [(5, 1, 9, 0x123, False), (6, 0, 9, 0), (7, 0, 4, 0)]
+    line = mb_gen.trace_line(*memory.trace[1])
+    assert int(line[8:], 16) >> 60 == 0
+
+
+@pytest.mark.parametrize("mode", ["repair", "verify"])
+def test_every_verify_read_of_a_spare_row_reaches_the_storage(mode):
+    steps = [{"do": "load_repair", "memory": 0, "rows": [2]},
+             {"do": "run", "mode": mode, "fresh": False, "select": [0]}]
+    case = run_case(steps, faults={"0": [{"kind": "dead_row", "r": 2}]})
+    run = case.block.runs[0]
+    first = run.verify_first if mode == "repair" else run.start + 2
+    reads = [access for access in case.block.memories[0].trace
+             if access[1] == 0 and access[0] > first and access[2] >> 2 == 2]
+    assert len(reads) == 5 * 4
+    assert all(len(access) == 4 for access in reads)
+    assert run.passed
+
+
+def test_functional_read_of_a_spare_row_reaches_the_storage():
+    steps = [{"do": "load_repair", "memory": 0, "rows": [3]},
+             {"do": "traffic", "memory": 0, "addresses": [12, 13, 20], "spacing": 1}]
+    case = run_case(steps)
+    reads = [access for access in case.block.memories[0].trace if access[1] == 0]
+    assert [access[2] for access in reads] == [12, 13, 20]
+    assert case.verify() == []
+
+
 # BLOCK BEHAVIOUR
 def test_retention_found_only_with_pause():
     faults = {"0": [{"kind": "retention", "a": 13, "b": 20, "v": 1, "t": 600}]}
@@ -543,7 +578,7 @@ def test_writes_in_flight_at_a_register_reset_are_marked(at, loose):
     case = run_case(steps, faults=POWER_FAULTS)
     first = 1 + at + mbist.RESET_LAG
     for memory in case.block.memories:
-        marked = [access for access in memory.trace if len(access) > 5 and access[5]]
+        marked = [access for access in memory.trace if len(access) > 4 and access[4]]
         assert len(marked) == loose
         assert all(access[1] == 1 and first <= access[0] <= first + 2 for access in marked)
 
