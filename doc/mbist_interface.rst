@@ -414,8 +414,9 @@ spares: 0 RRCC, 1 RCRC, 2 RCCR, 3 CRRC, 4 CRCR, 5 CCRR.
 
 The staged set of a memory is the solution when the outcome is no fail or
 repaired, and its live set when it is unrepairable. The verify pass runs
-through the staged set. ``SOL_ROWS`` and ``SOL_COLS`` read the solution from
-cycle E + 1 of the raw pass, and 0 when the memory is unrepairable.
+through the staged set. The outcome, ``SOL_ROWS`` and ``SOL_COLS`` read from
+cycle E + 1 of the raw pass, and the solution reads 0 when the memory is
+unrepairable.
 
 Results
 -------
@@ -428,12 +429,15 @@ Per memory, from cycle S + 2 on:
 - the first fail of the run: the first failing read in operation order, with
   its pass (0 raw, 1 verify), background number, entry number, operation
   number in the element, address and its 38 failing bits (36 logical bits in
-  a verify pass, bits 37 and 36 then 0).
+  a verify pass, bits 37 and 36 then 0). It reads from the cycle in which its
+  fail word is counted.
 - the outcome (0 none, for test and verify runs, 1 no fail, 2 repaired, 3
   unrepairable), and the solution.
 - whether the last pass compared at least one read, and the verdict. The
   verdict is good when the run completed and its last pass compared at least
-  one read and had no fail.
+  one read and had no fail. While the run goes on, the compared flag follows
+  the pass in progress, reading 0 from its first cycle P and 1 from the cycle
+  in which the fail word of its first read is counted.
 
 Results are written only by a run started since the last register reset.
 The results of every memory, selected or not, read 0 from cycle S + 2. The

@@ -37,6 +37,7 @@ PASS_GAP = 2
 ABORT_END = 7
 RESET_LAG = 3
 COUNT_MAX = 0xFFFF
+COUNT_LAG = 6  # a read issued in schedule cycle c is counted from c + 6
 
 # ANALYSIS
 OUT_NONE = 0
@@ -589,6 +590,29 @@ class MemoryResult:
     clean: bool = True
     good: bool = False
     raw_words: list = field(default_factory=list)
+    fail_cycles: list = field(default_factory=list)  # (cycle counted from, verify) of each fail
+    first_cycle: int = None
+    passes: list = field(default_factory=list)  # (first cycle, first read counted or None)
+    staged_cycle: int = None
+
+    def shown_at(self, cycle):
+        """Results as they read in a cycle of the run, before its end writes the verdict."""
+        shown = MemoryResult()
+        for when, verify in self.fail_cycles:
+            if when > cycle:
+                break
+            if verify:
+                shown.fails_verify = min(shown.fails_verify + 1, COUNT_MAX)
+            else:
+                shown.fails_raw = min(shown.fails_raw + 1, COUNT_MAX)
+        if self.first_cycle is not None and self.first_cycle <= cycle:
+            shown.first = self.first
+        if self.staged_cycle is not None and self.staged_cycle <= cycle:
+            shown.outcome, shown.solution = self.outcome, self.solution
+        for first, counted in self.passes:
+            if first <= cycle:
+                shown.compared = counted is not None and counted <= cycle
+        return shown
 
     def registers(self, addr_w):
         regs = {name: 0 for name in MEM_OFFSETS}
@@ -827,10 +851,17 @@ class Block:
                 return self.live[memory].row_word(self.addr_w), 0
             if offset == 0x24:
                 return self.live[memory].col_word(), 0
-            if self.run is not None and self.run.start + 2 <= cycle:
-                raise ModelError(f"result register read in cycle {cycle} during a run")
-            return self.results[memory].registers(self.addr_w)[names[offset]], 0
+            return self.result_at(cycle, memory).registers(self.addr_w)[names[offset]], 0
         return 0, 1
+
+    def result_at(self, cycle, memory):
+        # A register reset in the run clears the results, and the run writes none after it.
+        run = self.run
+        if run is None or cycle < run.start + 2 or memory not in run.results:
+            return self.results[memory]
+        if any(run.start + 2 <= first <= cycle for first, _ in self.reg_reset):
+            return self.results[memory]
+        return run.results[memory].shown_at(cycle)
 
     def status(self, cycle):
         # Bit 7 is 1 from S + 2 in a verify run and from E + 1 of the raw pass in a repair run,
@@ -1039,7 +1070,7 @@ class Block:
                 through = None
                 if verify:
                     through = self.live[k] if config.mode == MODE_VERIFY else self.staged[k]
-                self.run_pass(run, self.memories[k], run.results[k], ops, verify, through)
+                self.run_pass(run, self.memories[k], run.results[k], ops, verify, through, first)
 
     def stage(self, run, k):
         result = run.results[k]
@@ -1047,16 +1078,18 @@ class Block:
         outcome, solution, states = analyze(result.raw_words, live, run.config.fresh)
         result.outcome = outcome
         result.solution = solution
+        result.staged_cycle = run.raw_end + 1
         run.analyses[k] = (list(result.raw_words), live.copy(), run.config.fresh, outcome, solution, states)
         self.staged[k] = solution if outcome in (OUT_NO_FAIL, OUT_REPAIRED) else live.copy()
 
-    def run_pass(self, run, memory, result, ops, verify, through):
+    def run_pass(self, run, memory, result, ops, verify, through, first):
         # Writes still in flight when a register reset alone begins may go through the reset
         # solution, so their data is marked as either in the trace.
         loose_from = run.register_first if verify and run.register_first is not None else None
         width = DATA_W if verify else PHYS_W
         result.compared = False
         result.clean = True
+        result.passes.append((first, None))
         cache = {}
         for op in ops:
             pin_cycle = op.cycle + PORT_LAG
@@ -1078,13 +1111,17 @@ class Block:
                 seen = memory.repaired(pin_cycle, False, op.address, through)
             else:
                 seen = memory.raw(pin_cycle, False, op.address)
-            if run.counted_before is not None and op.cycle + 5 >= run.counted_before:
+            counted = op.cycle + COUNT_LAG
+            if run.counted_before is not None and counted > run.counted_before:
                 continue
+            if not result.compared:
+                result.passes[-1] = (first, counted)
             result.compared = True
             bits = seen ^ expected
             if not bits:
                 continue
             result.clean = False
+            result.fail_cycles.append((counted, verify))
             if verify:
                 result.fails_verify = min(result.fails_verify + 1, COUNT_MAX)
             else:
@@ -1092,6 +1129,7 @@ class Block:
                 result.raw_words.append((row, bits))
             if result.first is None:
                 result.first = (int(verify), op.background, op.entry, op.number, op.address, bits)
+                result.first_cycle = counted
 
     def finish(self, run):
         config = run.config

@@ -375,6 +375,81 @@ def test_functional_read_of_a_spare_row_reaches_the_storage():
     assert case.verify() == []
 
 
+# RESULTS DURING A RUN
+# March C- on the solid background in the reduced build: entry 1 reads address a in
+# S + 36 + 2a, entry 3 in S + 166 + 2 (31 - a), entry 5 in S + 296 + a, and E is S + 333.
+# A read issued in c is counted from c + 6.
+STUCK_5 = {"0": [{"kind": "stuck_at", "a": 5, "b": 3, "v": 1}], "1": [{"kind": "stuck_column", "b": 7, "v": 1}]}
+FIRST_5 = 0x80100005  # address 5, entry 1, raw pass, valid
+
+
+def read_in_runs(before, step, reads, faults):
+    """Repeats the run so that reads of adjacent cycles fall in different runs."""
+    groups = []
+    for at, reg, memory, value in sorted(reads):
+        group = next((g for g in groups if all(abs(at - other["at"]) > 1 for other in g)), None)
+        if group is None:
+            group = []
+            groups.append(group)
+        group.append({"at": at, "reg": reg, "memory": memory, "expect": value})
+    steps = []
+    for group in groups:
+        steps += [dict(item) for item in before]
+        steps.append(dict(step, reads=group))
+    return run_case(steps, faults=faults)
+
+
+def test_results_in_a_test_run():
+    before = [{"do": "run", "mode": "test", "select": [0, 1]}]
+    step = {"do": "run", "mode": "test", "select": [0]}
+    reads = [(2, "MEM_FAILS", 1, 0), (2, "MEM_FIRST", 1, 0), (2, "MEM_RESULT", 1, 0), (2, "MEM_FAILS", 0, 0),
+             (2, "MEM_RESULT", 0, 0), (41, "MEM_RESULT", 0, 0), (42, "MEM_RESULT", 0, 8),
+             (51, "MEM_FAILS", 0, 0), (52, "MEM_FAILS", 0, 1), (51, "MEM_FIRST", 0, 0),
+             (52, "MEM_FIRST", 0, FIRST_5), (52, "MEM_FIRST_BITS0", 0, 8), (223, "MEM_FAILS", 0, 1),
+             (224, "MEM_FAILS", 0, 2), (306, "MEM_FAILS", 0, 2), (307, "MEM_FAILS", 0, 3),
+             (307, "MEM_FIRST", 0, FIRST_5), (200, "MEM_FAILS", 1, 0), (333, "MEM_RESULT", 0, 8),
+             (334, "MEM_RESULT", 0, 8), (334, "MEM_FAILS", 1, 0), (333, "MEM_SOL_ROWS", 0, 0)]
+    assert read_in_runs(before, step, reads, STUCK_5).verify() == []
+
+
+def test_verdict_is_written_at_the_end():
+    reads = [(42, "MEM_RESULT", 0, 8), (333, "MEM_RESULT", 0, 8), (334, "MEM_RESULT", 0, 0xC)]
+    case = read_in_runs([], {"do": "run", "mode": "test", "select": [0]}, reads, {})
+    assert case.verify() == []
+
+
+def test_results_in_a_repair_run():
+    # The raw pass ends in S + 333 and the verify pass begins in S + 335.
+    step = {"do": "run", "mode": "repair", "fresh": True, "select": [0]}
+    reads = [(52, "MEM_FAILS", 0, 1), (333, "MEM_RESULT", 0, 8), (334, "MEM_RESULT", 0, 0xA),
+             (333, "MEM_SOL_ROWS", 0, 0), (334, "MEM_SOL_ROWS", 0, 0x8001), (334, "MEM_SOL_COLS", 0, 0),
+             (335, "MEM_RESULT", 0, 2), (374, "MEM_RESULT", 0, 2), (375, "MEM_RESULT", 0, 0xA),
+             (400, "MEM_FAILS", 0, 3), (400, "MEM_FIRST", 0, FIRST_5), (666, "MEM_RESULT", 0, 0xA),
+             (667, "MEM_RESULT", 0, 0xE), (500, "MEM_FAILS", 1, 0)]
+    before = [{"do": "run", "mode": "test", "select": [0, 1]}]
+    assert read_in_runs(before, step, reads, STUCK_5).verify() == []
+
+
+def test_verify_fails_of_an_unrepairable_memory_during_the_run():
+    faults = {"0": [{"kind": "stuck_column", "b": b, "v": 1} for b in (7, 9, 11)]}
+    bits = 1 << 7 | 1 << 9 | 1 << 11
+    step = {"do": "run", "mode": "repair", "fresh": True, "select": [0]}
+    reads = [(41, "MEM_FIRST", 0, 0), (42, "MEM_FIRST", 0, 0x80100000), (42, "MEM_FIRST_BITS0", 0, bits),
+             (333, "MEM_RESULT", 0, 8), (334, "MEM_RESULT", 0, 0xB), (334, "MEM_SOL_COLS", 0, 0),
+             (374, "MEM_FAILS", 0, 96), (375, "MEM_FAILS", 0, 96 | 1 << 16), (375, "MEM_RESULT", 0, 0xB),
+             (600, "MEM_FIRST", 0, 0x80100000), (667, "MEM_FAILS", 0, 96 | 96 << 16)]
+    assert read_in_runs([], step, reads, faults).verify() == []
+
+
+@pytest.mark.parametrize("pin, after", [("presetn", 0), ("rst_n", 1)])
+def test_results_after_a_reset_in_the_run(pin, after):
+    # The reset's first cycle is S + 100, so the fail counted from S + 52 is in the register.
+    step = {"do": "run", "mode": "test", "select": [0], "reset": {"pin": pin, "at": 97, "cycles": 4}}
+    reads = [(99, "MEM_FAILS", 0, 1), (104, "MEM_FAILS", 0, after), (106, "MEM_FIRST", 0, FIRST_5 * after),
+             (108, "MEM_FAILS", 0, after)]
+    assert read_in_runs([], step, reads, STUCK_5).verify() == []
+
+
 # BLOCK BEHAVIOUR
 def test_retention_found_only_with_pause():
     faults = {"0": [{"kind": "retention", "a": 13, "b": 20, "v": 1, "t": 600}]}
