@@ -1041,9 +1041,15 @@ class Block:
         self.power_on_flag = False
 
     def clear_results(self):
+        # A functional reset from S + 1 ends the run before S + 2, and the results are kept.
+        run = self.run
+        if run is not None and run.end < run.start + 2:
+            return
         self.results = [MemoryResult() for _ in range(self.nmem)]
 
     def execute(self, run):
+        if run.end < run.start + 2:
+            return
         config = run.config
         selected = [k for k in range(self.nmem) if config.select >> k & 1]
         run.results = {k: MemoryResult() for k in selected}

@@ -441,6 +441,17 @@ def test_verify_fails_of_an_unrepairable_memory_during_the_run():
     assert read_in_runs([], step, reads, faults).verify() == []
 
 
+@pytest.mark.parametrize("pin, kept", [("rst_n", True), ("both", False)])
+def test_start_with_s_plus_1_in_a_functional_reset_keeps_the_results(pin, kept):
+    before = [{"do": "run", "mode": "test", "select": [0, 1]}]
+    step = {"do": "run", "mode": "test", "select": [0], "reset": {"pin": pin, "at": -2, "cycles": 4}}
+    reads = [(6, "MEM_FAILS", 0, 3 * kept), (8, "MEM_FAILS", 1, 96 * kept), (7, "MEM_FIRST", 0, FIRST_5 * kept),
+             (9, "MEM_RESULT", 0, 8 * kept)]
+    case = read_in_runs(before, step, reads, STUCK_5)
+    assert case.verify() == []
+    assert all(run.end == run.start + 1 for run in case.block.runs[1::2])
+
+
 @pytest.mark.parametrize("pin, after", [("presetn", 0), ("rst_n", 1)])
 def test_results_after_a_reset_in_the_run(pin, after):
     # The reset's first cycle is S + 100, so the fail counted from S + 52 is in the register.
