@@ -66,6 +66,7 @@ done
 log="$results/random.log"
 if (cd "$root" && python3 dv/model/mb_random.py --first "$first_case" --count "$case_count" -o "$cases") \
   >"$log" 2>&1; then
+  grep -E '^[a-z_]+: [0-9]+ cases' "$log" | sed 's/^/  /'
   rm -f "$build/sim/results.txt"
   MBIST_BUILDS="full reduced" MBIST_CASES=$cases SEED=$base BUILD="$build/sim" \
     bash "$here/run.sh" mbist_rnd_ >>"$log" 2>&1

@@ -11,6 +11,7 @@ from model import mbist  # noqa: E402
 
 FULL_SHARE = 0.2
 DRAFTS = 4
+KINDS = {"plain": 3, "power_on": 1, "meet": 1}
 OPS = ["r0", "r1", "w0", "w1"]
 BACKGROUNDS = list(mbist.BG_NAMES)
 LIVE_REGS = ["STATUS", "ERR", "IRQ_STATUS", "MODE", "SELECT", "MEM_REPAIR_ROWS", "MEM_REPAIR_COLS"]
@@ -29,10 +30,14 @@ def subset(rng, items, least=1):
 class CaseWriter:
     """Draws one case description from its seed."""
 
-    def __init__(self, seed, build=None, draft=0):
+    def __init__(self, seed, build=None, draft=0, kind=None):
+        # The build and kind come from the seed alone, so a refused draft is drawn again as
+        # the same kind and the refusals of each kind can be counted.
+        pick = random.Random(f"{seed}/kind")
+        drawn = "full" if pick.random() < FULL_SHARE else "reduced"
+        self.kind = kind or pick.choices(list(KINDS), list(KINDS.values()))[0]
         self.seed = seed
         self.rng = random.Random(seed if draft == 0 else f"{seed}/{draft}")
-        drawn = "full" if self.rng.random() < FULL_SHARE else "reduced"
         build = build or drawn
         self.build = build
         self.full = build == "full"
@@ -197,7 +202,15 @@ class CaseWriter:
     def apb_free(self, taken, cycle):
         return all(abs(cycle - other) >= 2 for other in taken)
 
-    def run_step(self, loaded, hold_next=False):
+    def reads(self, cycles, names=("STATUS",)):
+        reads, taken = [], []
+        for at in sorted(cycles):
+            if at >= 1 and self.apb_free(taken, at):
+                taken.append(at)
+                reads.append({"at": at, "reg": self.rng.choice(names), "memory": self.rng.choice(self.memories)})
+        return reads
+
+    def run_config(self, loaded):
         rng = self.rng
         mode = rng.choices(["test", "repair", "verify"], [3, 5, 2])[0]
         if loaded and rng.random() < 0.5:
@@ -218,6 +231,11 @@ class CaseWriter:
             step["select"] = subset(rng, self.memories)
         if rng.random() < (0.3 if self.full else 0.6):
             step["table"] = self.table(mode != "test")
+        return step
+
+    def run_step(self, loaded, hold_next=False):
+        rng = self.rng
+        step = self.run_config(loaded)
         if rng.random() < 0.06:
             return self.program_error(step), None, False
 
@@ -324,12 +342,100 @@ class CaseWriter:
                 steps.append({"do": "wait", "cycles": reset["at"] + reset["cycles"] + 8})
         return loaded
 
+    # POWER-ON RUN
+    def power_on(self):
+        """Reset of both domains with mb_auto strapped high, and a reset of one domain before, in,
+        at the end of or after the power-on run."""
+        rng = self.rng
+        cycles = rng.randint(3, 12)
+        auto = rng.randint(0, cycles + 2) if rng.random() < 0.8 else rng.randint(cycles + 3, cycles + 60)
+        start = max(cycles + 3, auto)
+        raw_end = start + self.run_length({"mode": "test", "backgrounds": BACKGROUNDS})
+        end = start + self.run_length({"mode": "repair", "backgrounds": BACKGROUNDS})
+        step = {"do": "power_on", "auto_at": auto, "reset": [{"pin": "both", "at": 0, "cycles": cycles}]}
+        marks = [start - 1, start + 1, end - 1, end + 1]
+        where = rng.choice(["before", "in", "in", "raw_end", "end", "none"])
+        if where != "none":
+            first = {"before": rng.randint(3, start + 1), "in": rng.randint(start + 2, end - 9),
+                     "raw_end": raw_end + rng.randint(-6, 4), "end": end + rng.randint(-8, 3)}[where]
+            length = rng.randint(3, 30)
+            step["reset"].append({"pin": rng.choice(["rst_n", "presetn"]), "at": first - 3, "cycles": length})
+            marks += [first - 1, first + 1, first + 7, first + length, first + length + 2]
+        step["reads"] = self.reads(marks, ["STATUS", "STATUS", "MEM_REPAIR_ROWS", "MEM_REPAIR_COLS"])
+        self.steps.append(step)
+        if rng.random() < 0.5:
+            length = rng.randint(3, 30)
+            self.steps.append({"do": "reset", "pin": rng.choice(["rst_n", "presetn"]), "cycles": length,
+                               "reads": self.reads([length + 1, length + 4])})
+            self.steps.append({"do": "wait", "cycles": length + rng.randint(6, 20)})
+
+    # RESETS THAT MEET
+    def pulse_pair(self, first):
+        """Pulses of both pins whose resets overlap by one or more cycles, or miss by one, the
+        first of them from step cycle first. Returns them and the first cycle out of both."""
+        rng = self.rng
+        pins = rng.sample(["presetn", "rst_n"], 2)
+        lengths = [rng.randint(3, 12), rng.randint(3, 12)]
+        overlap = rng.choice([0, 1, 1, 2, rng.randint(1, lengths[0])])
+        second = first + lengths[0] - overlap
+        pulses = [{"pin": pins[0], "at": first - 3, "cycles": lengths[0]},
+                  {"pin": pins[1], "at": second - 3, "cycles": lengths[1]}]
+        return pulses, max(first + lengths[0], second + lengths[1])
+
+    def after_meet(self, release):
+        names = ["STATUS", "MEM_REPAIR_ROWS", "MEM_REPAIR_COLS"]
+        count = self.rng.randint(1, 4)
+        return self.reads([release - 2] + [release + 2 * i for i in range(count)], names)
+
+    def meet(self, faults):
+        """Resets that meet while no run is active and around the end of a software or power-on run."""
+        rng = self.rng
+        steps = self.steps
+        power_on = {"mode": "repair", "backgrounds": BACKGROUNDS}
+        # A power-on run clears the flag first, so that its setting can be seen. The full build
+        # aborts it early to save time.
+        step = {"do": "power_on", "auto_at": 0}
+        if self.full or rng.random() < 0.5:
+            last = 4000 if self.full else self.run_length({"mode": "test", "backgrounds": BACKGROUNDS}) - 12
+            step["abort"] = rng.randint(2, last)
+        steps.append(step)
+        auto = rng.random() < 0.6
+        if not auto:
+            steps.append({"do": "auto", "level": 0})
+        for _ in range(rng.randint(1, 3)):
+            loaded = []
+            if rng.random() < 0.8:
+                loaded = subset(rng, self.memories)
+                steps += [self.load_repair(k, faults) for k in loaded]
+            where = rng.choice(["idle", "run", "power_on"] if auto else ["idle", "run"])
+            if where == "idle":
+                pulses, release = self.pulse_pair(rng.randint(3, 8))
+                steps.append({"do": "reset", "pulses": pulses, "reads": self.after_meet(release)})
+                steps.append({"do": "wait", "cycles": release + 8})
+                continue
+            if where == "run":
+                step = self.run_config(loaded)
+                end = self.run_length(step)
+                resets = []
+            else:
+                cycles = rng.randint(3, 8)
+                step = {"do": "reset"}
+                end = cycles + 3 + self.run_length(power_on)
+                resets = [{"pin": "both", "at": 0, "cycles": cycles}]
+            pulses, release = self.pulse_pair(end + rng.randint(-8, 4))
+            step["pulses" if where == "power_on" else "reset"] = resets + pulses
+            step["reads"] = self.after_meet(release)
+            steps.append(step)
+            steps.append({"do": "wait", "cycles": max(release - end, 0) + 8})
+        if not auto and rng.random() < 0.3:
+            steps.append({"do": "power_on", "auto_at": 0})
+
     # CASE
     def case(self):
         rng = self.rng
         faults = self.faults()
         data = {"name": case_name(self.seed, self.build), "build": self.build, "seed": self.seed,
-                "description": f"random case of seed {self.seed}"}
+                "description": f"random {self.kind.replace('_', '-')} case of seed {self.seed}"}
         if rng.random() < 0.3:
             data["fill"] = {"kind": "random"}
         elif rng.random() < 0.2:
@@ -342,7 +448,16 @@ class CaseWriter:
                           "count": rng.randint(1, min(32, self.n))})
         if rng.random() < 0.3:
             steps.append({"do": "write", "reg": "IRQ_EN", "value": rng.randint(1, 7)})
-        runs = 1 if self.full and rng.random() < 0.8 else rng.randint(1, 3)
+        if self.kind == "power_on":
+            self.power_on()
+        elif self.kind == "meet":
+            self.meet(faults)
+        if self.kind != "plain":
+            runs = rng.randint(0, 1 if self.full else 2)
+        elif self.full and rng.random() < 0.8:
+            runs = 1
+        else:
+            runs = rng.randint(1, 3)
         held = False
         for number in range(runs):
             loaded = []
@@ -377,32 +492,34 @@ class CaseWriter:
         return data
 
 
-def make_case(seed, build=None):
-    """Returns the case of a seed and the reasons for which the model refused earlier drafts.
+def make_case(seed, build=None, kind=None):
+    """Returns the case of a seed, its kind, the reasons for which the model refused drafts and
+    whether the last draft was accepted.
 
     The model refuses a case whose outcome the specification leaves open, such as a read of a
     spare-row word that was never written. Such a draft is drawn again, up to DRAFTS times, and
     the last draft is kept even when refused, so that the case writer reports it."""
     refused = []
     for draft in range(DRAFTS):
-        data = CaseWriter(seed, build, draft).case()
+        writer = CaseWriter(seed, build, draft, kind)
+        data = writer.case()
         try:
             mbist.Case(json.loads(json.dumps(data))).play()
-            break
+            return data, writer.kind, refused, True
         except mbist.ModelError as error:
             refused.append(str(error))
-    return data, refused
+    return data, writer.kind, refused, False
 
 
-def write_cases(first, count, folder, build=None):
+def write_cases(first, count, folder, build=None, kind=None):
     os.makedirs(folder, exist_ok=True)
     cases = []
     for seed in range(first, first + count):
-        data, refused = make_case(seed, build)
+        data, drawn, refused, accepted = make_case(seed, build, kind)
         with open(os.path.join(folder, data["name"] + ".json"), "w") as handle:
             json.dump(data, handle, indent=1)
             handle.write("\n")
-        cases.append((data, refused))
+        cases.append((data, drawn, refused, accepted))
     return cases
 
 
@@ -411,17 +528,26 @@ def main():
     parser.add_argument("--first", type=int, default=1, help="seed of the first case")
     parser.add_argument("--count", type=int, default=1)
     parser.add_argument("-b", "--build", choices=sorted(mbist.BUILDS), help="one build for every case")
+    parser.add_argument("-k", "--kind", choices=list(KINDS), help="one kind for every case")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
-    cases = write_cases(args.first, args.count, args.output, args.build)
-    for data, refused in cases:
+    cases = write_cases(args.first, args.count, args.output, args.build, args.kind)
+    for data, _, refused, _ in cases:
         for reason in refused:
             print(f"{data['name']}: draft refused by the model: {reason}")
-    builds = [data["build"] for data, _ in cases]
+    builds = [data["build"] for data, *_ in cases]
     counts = ", ".join(f"{builds.count(build)} {build}" for build in sorted(set(builds)))
-    redrawn = sum(1 for _, refused in cases if refused)
+    redrawn = sum(1 for *_, refused, _ in cases if refused)
     print(f"{len(cases)} cases, seeds {args.first} to {args.first + args.count - 1}, {counts}, "
           f"{redrawn} drawn again")
+
+    # A refusal rule that takes a whole kind shows here as drafts refused and cases kept refused.
+    for kind in KINDS:
+        chosen = [case for case in cases if case[1] == kind]
+        drafts = sum(len(refused) + accepted for _, _, refused, accepted in chosen)
+        refused = sum(len(case[2]) for case in chosen)
+        kept = sum(1 for case in chosen if not case[3])
+        print(f"{kind}: {len(chosen)} cases, {drafts} drafts drawn, {refused} refused, {kept} kept refused")
     return 0
 
 
