@@ -348,15 +348,18 @@ class CaseWriter:
         at the end of or after the power-on run."""
         rng = self.rng
         cycles = rng.randint(3, 12)
-        auto = rng.randint(0, cycles + 2) if rng.random() < 0.8 else rng.randint(cycles + 3, cycles + 60)
+        where = rng.choice(["before", "in", "in", "raw_end", "end", "none"])
+        late = rng.random() < (0.5 if where == "before" else 0.2)
+        auto = rng.randint(cycles + 3, cycles + 60) if late else rng.randint(0, cycles + 2)
         start = max(cycles + 3, auto)
         raw_end = start + self.run_length({"mode": "test", "backgrounds": BACKGROUNDS})
         end = start + self.run_length({"mode": "repair", "backgrounds": BACKGROUNDS})
         step = {"do": "power_on", "auto_at": auto, "reset": [{"pin": "both", "at": 0, "cycles": cycles}]}
         marks = [start - 1, start + 1, end - 1, end + 1]
-        where = rng.choice(["before", "in", "in", "raw_end", "end", "none"])
         if where != "none":
-            first = {"before": rng.randint(3, start + 1), "in": rng.randint(start + 2, end - 9),
+            # The script drives pin levels, so a pulse that overlaps another of the same pin would
+            # be ended by the other's release. The pin goes high for a cycle after the first pulse.
+            first = {"before": rng.randint(cycles + 4, start + 1), "in": rng.randint(start + 2, end - 9),
                      "raw_end": raw_end + rng.randint(-6, 4), "end": end + rng.randint(-8, 3)}[where]
             length = rng.randint(3, 30)
             step["reset"].append({"pin": rng.choice(["rst_n", "presetn"]), "at": first - 3, "cycles": length})
@@ -370,14 +373,17 @@ class CaseWriter:
             self.steps.append({"do": "wait", "cycles": length + rng.randint(6, 20)})
 
     # RESETS THAT MEET
-    def pulse_pair(self, first):
-        """Pulses of both pins whose resets overlap by one or more cycles, or miss by one, the
-        first of them from step cycle first. Returns them and the first cycle out of both."""
+    def pulse_pair(self, first, meeting=False):
+        """Pulses of both pins whose resets overlap by one or more cycles, or miss by one. The
+        first of them, or with meeting the first cycle of both, is step cycle first. Returns them
+        and the first cycle out of both."""
         rng = self.rng
         pins = rng.sample(["presetn", "rst_n"], 2)
         lengths = [rng.randint(3, 12), rng.randint(3, 12)]
-        overlap = rng.choice([0, 1, 1, 2, rng.randint(1, lengths[0])])
+        overlap = rng.choice([0, 1, 1, 2, lengths[0], rng.randint(1, lengths[0])])
         second = first + lengths[0] - overlap
+        if meeting and overlap:
+            first, second = first - lengths[0] + overlap, first
         pulses = [{"pin": pins[0], "at": first - 3, "cycles": lengths[0]},
                   {"pin": pins[1], "at": second - 3, "cycles": lengths[1]}]
         return pulses, max(first + lengths[0], second + lengths[1])
@@ -422,7 +428,8 @@ class CaseWriter:
                 step = {"do": "reset"}
                 end = cycles + 3 + self.run_length(power_on)
                 resets = [{"pin": "both", "at": 0, "cycles": cycles}]
-            pulses, release = self.pulse_pair(end + rng.randint(-8, 4))
+            near = rng.randint(-1, 2) if rng.random() < 0.5 else rng.randint(-8, 4)
+            pulses, release = self.pulse_pair(end + near, rng.random() < 0.5)
             step["pulses" if where == "power_on" else "reset"] = resets + pulses
             step["reads"] = self.after_meet(release)
             steps.append(step)
