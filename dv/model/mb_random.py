@@ -447,6 +447,10 @@ class CaseWriter:
             data["fill"] = {"kind": "random"}
         elif rng.random() < 0.2:
             data["fill"] = {"kind": "value", "value": rng.getrandbits(mbist.PHYS_W)}
+        if self.kind == "power_on" and rng.random() < 0.3:
+            # Three dead rows are more than the spares can take.
+            dead = [{"kind": "dead_row", "r": r} for r in rng.sample(range(self.rows), 3)]
+            faults.setdefault(str(rng.choice(self.memories)), []).extend(dead)
         data["faults"] = faults
 
         steps = self.steps
