@@ -440,8 +440,9 @@ Per memory, from cycle S + 2 on:
 - whether the last pass compared at least one read, and the verdict. The
   verdict is good when the run completed and its last pass compared at least
   one read and had no fail. While the run goes on, the compared flag follows
-  the pass in progress, reading 0 from its first cycle P and 1 from the cycle
-  in which the fail word of its first read is counted.
+  the pass in progress, reading 0 from its first cycle P (from P + 1 for the
+  verify pass of a repair run, so the raw pass's flag still reads in P) and 1
+  from the cycle in which the fail word of its first read is counted.
 
 Results are written only by a run started since the last register reset.
 The results of every memory, selected or not, read 0 from cycle S + 2. The
@@ -635,8 +636,9 @@ are not counted. The live and staged sets, the results, the registers,
 ``ERR`` and the power-on flag keep their values.
 Functional accesses in the reset are ignored, and an access in the first cycle
 after it is served. A start in the first cycle after it is accepted. A start
-whose cycle S + 1 falls in the reset begins no run and clears no result, and
-the run reads done, aborted and not passed from cycle S + 2.
+whose cycle S + 1 falls in the reset begins no run. Its results read 0 from
+cycle S + 2, as for any start, and the run reads done, aborted and not passed
+from then on.
 
 ``presetn`` alone returns the registers, ``ERR``, the results, the outcomes and
 the solution to their reset values. The power-on flag keeps its value. A

@@ -1061,10 +1061,6 @@ class Block:
             self.power_on_flag = False
 
     def clear_results(self):
-        # A functional reset from S + 1 ends the run before S + 2, and the results are kept.
-        run = self.run
-        if run is not None and run.end < run.start + 2:
-            return
         self.results = [MemoryResult() for _ in range(self.nmem)]
 
     def execute(self, run):
@@ -1113,9 +1109,11 @@ class Block:
         # solution, so their data is marked as either in the trace.
         loose_from = run.register_first if verify and run.register_first is not None else None
         width = DATA_W if verify else PHYS_W
+        # The raw pass's compared flag still reads in the verify pass's first cycle P.
+        cleared = first + 1 if verify and run.config.mode == MODE_REPAIR else first
         result.compared = False
         result.clean = True
-        result.passes.append((first, None))
+        result.passes.append((cleared, None))
         cache = {}
         for op in ops:
             pin_cycle = op.cycle + PORT_LAG
@@ -1141,7 +1139,7 @@ class Block:
             if run.counted_before is not None and counted > run.counted_before:
                 continue
             if not result.compared:
-                result.passes[-1] = (first, counted)
+                result.passes[-1] = (cleared, counted)
             result.compared = True
             bits = seen ^ expected
             if not bits:

@@ -419,11 +419,13 @@ def test_verdict_is_written_at_the_end():
 
 
 def test_results_in_a_repair_run():
-    # The raw pass ends in S + 333 and the verify pass begins in S + 335.
+    # The raw pass ends in S + 333 and the verify pass begins in S + 335, where the raw pass's
+    # compared flag still reads.
     step = {"do": "run", "mode": "repair", "fresh": True, "select": [0]}
     reads = [(52, "MEM_FAILS", 0, 1), (333, "MEM_RESULT", 0, 8), (334, "MEM_RESULT", 0, 0xA),
              (333, "MEM_SOL_ROWS", 0, 0), (334, "MEM_SOL_ROWS", 0, 0x8001), (334, "MEM_SOL_COLS", 0, 0),
-             (335, "MEM_RESULT", 0, 2), (374, "MEM_RESULT", 0, 2), (375, "MEM_RESULT", 0, 0xA),
+             (335, "MEM_RESULT", 0, 0xA), (336, "MEM_RESULT", 0, 2), (374, "MEM_RESULT", 0, 2),
+             (375, "MEM_RESULT", 0, 0xA),
              (400, "MEM_FAILS", 0, 3), (400, "MEM_FIRST", 0, FIRST_5), (666, "MEM_RESULT", 0, 0xA),
              (667, "MEM_RESULT", 0, 0xE), (500, "MEM_FAILS", 1, 0)]
     before = [{"do": "run", "mode": "test", "select": [0, 1]}]
@@ -441,8 +443,9 @@ def test_verify_fails_of_an_unrepairable_memory_during_the_run():
     assert read_in_runs([], step, reads, faults).verify() == []
 
 
-@pytest.mark.parametrize("pin, kept", [("rst_n", True), ("both", False)])
-def test_start_with_s_plus_1_in_a_functional_reset_keeps_the_results(pin, kept):
+@pytest.mark.parametrize("pin", ["rst_n", "both"])
+def test_start_with_s_plus_1_in_a_functional_reset_clears_the_results(pin):
+    kept = False
     before = [{"do": "run", "mode": "test", "select": [0, 1]}]
     step = {"do": "run", "mode": "test", "select": [0], "reset": {"pin": pin, "at": -2, "cycles": 4}}
     reads = [(6, "MEM_FAILS", 0, 3 * kept), (8, "MEM_FAILS", 1, 96 * kept), (7, "MEM_FIRST", 0, FIRST_5 * kept),
