@@ -715,26 +715,27 @@ class Block:
         self.results = [MemoryResult() for _ in range(self.nmem)]
 
     # TIMELINE
-    def schedule(self, cycle, action, name=""):
+    def schedule(self, cycle, action, name="", early=False):
+        # An early event belongs to the end of the cycle before, so it goes ahead of the others.
         self.order += 1
-        self.events.append((cycle, self.order, action, name))
+        self.events.append((cycle, 0 if early else 1, self.order, action, name))
 
     def advance(self, cycle):
         while True:
             due = [event for event in self.events if event[0] <= cycle]
             if not due:
                 return
-            event = min(due, key=lambda e: (e[0], e[1]))
+            event = min(due, key=lambda e: (e[0], e[1], e[2]))
             self.events.remove(event)
-            event[2]()
+            event[3]()
 
     def settle(self):
         """Runs the events up to the end of the active run and of any power-on run still to start."""
         while True:
             if self.run is not None:
                 self.advance(self.run.end + 1)
-            elif self.auto and any(event[3] == "power_on" for event in self.events):
-                self.advance(min(event[0] for event in self.events if event[3] == "power_on"))
+            elif self.auto and any(event[4] == "power_on" for event in self.events):
+                self.advance(min(event[0] for event in self.events if event[4] == "power_on"))
             else:
                 return
 
@@ -997,7 +998,7 @@ class Block:
             self.pin(run.busy_last + 1, "busy", 0)
         self.schedule(start + 2, self.clear_results)
         self.schedule(start + 2, lambda: self.execute(run))
-        self.schedule(run.end + 1, lambda: self.finish(run))
+        self.schedule(run.end + 1, lambda: self.finish(run), early=True)
 
     def place_cut(self, run):
         """Applies the first abort or reset the case has placed inside the run, and the resets that
@@ -1202,6 +1203,10 @@ class Block:
         # from the later first cycle on.
         meets = []
         for other_first, other_last, other_functional, other_register in self.pulses:
+            # The testbench drives pin levels, so the earlier release would end both pulses.
+            same = functional and other_functional or register and other_register
+            if same and first <= other_last + 1 and other_first <= last + 1:
+                raise ModelError(f"reset pulses of one pin at {other_first} and {first} overlap or touch")
             crossed = functional and other_register or register and other_functional
             if crossed and first <= other_last and other_first <= last:
                 meets.append(max(first, other_first))
