@@ -471,12 +471,19 @@ it at the full builds as well.
        earlier, with the address and background word computed from the
        specification's formulas and, in a verify pass, spread through the set
        in use, a functional write puts no write on the pins, and the spare
-       rows and a watched storage word change only by a test write
+       rows and a watched storage word change only by a test write. While
+       ``mb_busy[k]`` is low, the pins carry exactly that cycle's functional
+       request spread through the live set, a functional write changes only
+       the spare word of the live row it hits, and a read returns, two cycles
+       later, that spare word or the storage word gathered through the live
+       set (compared at one freely chosen, held bit)
      - k-induction, depth 12, unbounded
    * - ``gd_mbist.sby`` task ``cover``
      - a functional write to a busy memory, a test write at the pins, both in
-       one cycle, a watched word and a spare word written by the test, for
-       both memories
+       one cycle, a watched word and a spare word written by the test, and on
+       a free memory a write to a live spare row with a live column, a spare
+       word written by a functional write, a read from a spare row and a read
+       through a skipped column, for both memories
      - cover, depth 18
    * - ``gd_mb_bira.sby``, ``gd_mb_ram.sby``, ``gd_mb_collar.sby`` task
        ``cover``
@@ -814,6 +821,17 @@ functional request.
      - ``abort_passes``, ``abort_edges``, ``preset_run``, ``rst_traffic``,
        ``both_resets``, each reset alone in mid-run and in mid-traffic with an
        access in the first cycle after it ends
+   * - resets, aborts and drops that meet a run
+     - the cases ``mb8_*``: resets of the two domains that meet in a power-on
+       and a software repair run in each order, and a functional reset in
+       the drain of a run that a register or ``CTRL`` abort ended. The cases
+       ``mb9_*``: the result registers read in many cycles of test, repair
+       and verify runs, ``STATUS`` bit 7 for aborts around the raw pass's
+       end, aborts next to a functional reset in the power-on run, drops
+       next to each reset and a reset of both domains in the cycle after a
+       run's end. The cases ``r_*`` of the release: drops, aborts and resets
+       in each cycle around a run's start and end, spent and sparse live sets
+       and the column shifter's edges
    * - power-on and reset cases
      - ``mb1_poweron``, ``mb1_restart``, ``mb1_auto_late``,
        ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause``,
@@ -838,11 +856,12 @@ the six orders' results.
 The model's own tests (``dv/model/test_mbist.py``) check the March C− length,
 the background formulas, both address orders, the column shifter for all 742
 skip sets, the analyzer against the brute force on 4,000 random streams, each
-fault type and the abort rule.
+fault type, the abort rule, and the rules of resets, aborts, drops and
+result reads that meet a run.
 
-The memory BIST's 92 cover points are in its bound checkers in ``dv/sva/``
+The memory BIST's 95 cover points are in its bound checkers in ``dv/sva/``
 and in the testbench's cover module. With the codec's 48 and the controller's
-43 they make the 183 of ``make coverage``.
+43 they make the 186 of ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -891,10 +910,12 @@ and in the testbench's cover module. With the codec's 48 and the controller's
        verify pass through a staged set that differs from the live set and an
        APB write that changes the live set
    * - ``gd_mbist_chk.sv``
-     - 4
+     - 7
      - a functional write to a busy memory, the same in the cycle of a test
-       write at the pins, a spare row written by a verify pass, and a run
-       ended by a functional reset
+       write at the pins, a spare row written by a verify pass, a run ended
+       by a functional reset, and on a free memory a write to a live spare
+       row with a live column, a read from a spare row and a read through a
+       skipped column
    * - ``gd_mb_pattern_chk.sv``
      - 3
      - a fast-row down element, an inverted checkerboard operation and a
