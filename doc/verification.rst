@@ -556,9 +556,10 @@ the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 30 min 20 s with nothing else running: ``make lint test elab
-       coverage`` about 16 min 30 s, ``make mutants`` 13 min 46 s, and
-       ``make formal`` beside them in about 16 min
+     - 38 min 24 s with nothing else running: ``make lint test elab
+       coverage`` about 21 min, ``make mutants`` 17 min 11 s with a peak of
+       8.3 GB of mutant copies, and ``make formal`` beside them in about
+       15 min
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)
@@ -657,26 +658,33 @@ CI run allows or needs the flow's PDK files.
      - the memory BIST's whole suite at both builds on the simulation seeds
        2 to 11, each seed changing the initial state of every flop and the
        testbench's own random choices, and 200 random cases from
-       ``dv/model/mb_random.py`` on seeds 1,000 to 1,199 at both builds, each
-       checked against the model. The random cases cover every mode, both
-       orders, every background mask, built-in and random tables with
-       pauses, program errors, every fault type, repairs loaded over APB,
-       traffic on unselected memories, aborts and each reset in a run. They
-       have no power-on run and no resets that meet, which the directed
-       cases cover
+       ``dv/model/mb_random.py`` on seeds 1,000 to 1,199, each at one build
+       (about a fifth at the full build) and checked against the model. Three
+       in five cases cover every mode, both orders, every background mask,
+       built-in and random tables with pauses, program errors, every fault
+       type, repairs loaded over APB, traffic on unselected memories, aborts
+       and each reset in a run. One in five has a power-on run with a reset
+       of one domain before, in, at the end of or after it, and one in five
+       has a reset pair that overlaps or just misses, while idle or near the
+       end of a software or power-on run. The generator prints how many
+       drafts of each kind the model refused
    * - ``make lbist_long``
      - the controller's phase of 2^24 patterns at M = 4 (L = 1, W = 16),
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran ``make pnr PNR_RUNS=gd_lbist:9``, which
-passed, ``make gls`` (all three netlists, on the current RTL) and ``make
-mbist_seeds``, and each passed. ``make pnr`` has not run ``gd_mbist``, so the
-memory BIST has no layout. The codec's ``make synth``, ``make crosscheck`` and
-layouts, and the controller's ``make synth`` and ``make lbist_long``, were not
-run again, because their RTL did not change, and their earlier results stand.
-``make synth GD_TOP=gd_mbist`` was not run again either: the memory BIST's
-RTL changed only in the power-on flag's reset and one removed port.
+For this state of the design we ran ``make pnr PNR_RUNS=gd_mbist:4`` and
+``make synth GD_TOP=gd_mbist``, and both passed. The synthesis gave the same
+cells, flops and slack as on the RTL before the power-on flag's reset change.
+We also ran the random cases of ``make mbist_seeds`` (seeds 1,000 to 1,199
+from the current generator and model), and all 200 passed. The ten-seed part
+of ``make mbist_seeds`` was last run before the 56 cases ``mb8_*``,
+``mb9_*`` and the newest ``r_*`` were added, so those cases have run on
+simulation seed 1 only. ``make gls`` was not run again, because no RTL module changed since it
+passed. The codec's ``make synth``, ``make crosscheck`` and layouts, and the
+controller's ``make synth``, ``make lbist_long`` and layout, were not run
+again either, because their RTL did not change, and their earlier results
+stand.
 
 Logic BIST controller
 ---------------------

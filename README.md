@@ -15,12 +15,10 @@ a 64-bit MISR and compared with a golden signature per phase, from a program
 of phase records in one SRAM macro. `gd_chain_mux` gives the chains to one
 block or the other.
 
-This state is release 1.0 of the codec and of the logic BIST controller, and
-both have passed their layout, gate-level and long runs. The memory BIST is
-complete at the RTL, tested against its model on eleven seeds and random
-cases, proved to keep functional writes out of a memory under test, and has
-passed its gate-level run. It is not released until its layout has passed. The
-known issues at the end list what each leaves open.
+This state is release 1.0 of the codec, the logic BIST controller and the
+memory BIST and repair engine. All three have passed their layout,
+gate-level and long runs. The known issues at the end list what each leaves
+open.
 
 The third block is the memory BIST and repair engine `gd_mbist` of the
 processor's line-buffer SRAMs. It contains the line buffers themselves, each a
@@ -237,12 +235,12 @@ not negative at either corner.
 | chains 7 and 8 failing, `M = 4` | difference α^11, α^5, record of chains 7 and 8 | `make test` (`m4_chains_7_8`, `two_chains_m4`) |
 | one failing cycle in eight, drained at the specified rate | no record lost | `make test` (`rate_one_in_eight`, `m4_rate_one_in_eight`) |
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
-| tests | 486 passed, 0 failed: 164 of the codec, 148 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 164 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
-| RTL lines and branch arms hit, the three tops | 99.9% of 975 lines and 99.9% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 183 of 183 cover points | `make coverage` |
+| tests | 542 passed, 0 failed: 164 of the codec, 148 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
+| RTL lines and branch arms hit, the three tops | 99.9% of 975 lines and 99.9% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 186 of 186 cover points | `make coverage` |
 | mutants | 60 rows: 53 killed (all 15 of the controller and 14 of the memory BIST), 5 proved equivalent, 2 waived with reasons | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| CI run time in a fresh clone | 30 min 20 s on eight cores with an empty `HOME` and nothing else running, of which 13 min 46 s for the mutant rows | `.ci/run` |
+| CI run time in a fresh clone | 38 min 24 s on eight cores with an empty `HOME` and nothing else running, of which 17 min 11 s for the mutant rows, whose copies peaked at 8.3 GB of disk | `.ci/run` |
 | cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values (6 min 38 s) | `make gls` |
@@ -309,17 +307,19 @@ build:
 
 | result | figure | measured by |
 | --- | --- | --- |
-| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in each of the 114 cases at its own build (84 reduced, 30 full), and in the testbench's own schedule in the 25 directed tests at both builds | `make test` (`dv/mbist/run.sh`) |
+| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in each of the 170 cases at its own build (130 reduced, 40 full), and in the testbench's own schedule in the 25 directed tests at both builds | `make test` (`dv/mbist/run.sh`) |
 | March C−, one background, one pass, 2,048 words | 10 × 2,048 operations on consecutive clocks inside each element, one idle clock per entry, the run ending at S + 20,493 as the model gives | `make test` (`f_march_c_target`) |
 | functional port | read data two clocks after the request, one access per clock, with and without repair, and traffic on unselected memories undisturbed through whole runs | `make test` (`fn_unselected`, `r_traffic_unselected`, `mb5_preset`) |
 | redundancy analyzer | 12,012 fail streams per size at one word per clock, outcome and solution equal to the model's and to a second analyzer, repairable exactly when the brute-force search finds a repair | `make test` (`unit_mb_bira`) |
 | analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
-| ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
+| ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows, and while it is low they carry exactly the functional request through the live set, with spare rows and read data to match: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
 | the same at both builds in simulation | never violated in any test | `make test` (`dv/sva/gd_mbist_chk.sv`) |
-| the suite on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth of them at the full build | 1,840 passed, 0 failed (1,640 suite runs and 200 random cases), 49 min 23 s with two simulations at a time beside the controller's layout | `make mbist_seeds` |
+| the suite on seeds 2 to 11 at both builds, before the 56 newest cases were added | 1,640 passed, 0 failed, with two simulations at a time beside the controller's layout | `make mbist_seeds` |
+| 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 200 passed, 0 failed, 13 min 00 s with two simulations at a time | `make mbist_seeds` (`MBIST_SEEDS=0`) |
 | gate-level, reduced build | 19,277 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
 | cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
+| layout, whole | 43,571 cells and four macros at 40.8% of 45,635 µm², every net routed, no DRC violation, setup slack +718 ps (WC) and +1,194 ps (BC), hold slack +54 ps (WC) and +25 ps (BC), 168.1 min of flow steps on eight threads with no other layout beside it, peak 17.0 GiB | `make pnr` (`PNR_RUNS=gd_mbist:4`) |
 
 Its cells and flops per unit, from the hierarchical synthesis (42,045 cells
 in all), for one memory (the other three are within 1%):
@@ -375,9 +375,10 @@ The codec:
   clock.
 - CI runs the suite on the testbenches built with coverage only. The builds
   without coverage are used by the mutant runs.
-- CI aims at half an hour. The final `.ci/run` of this state took 30 min 20 s
-  on eight cores with nothing else running. Its time pinned to two cores has
-  not been measured.
+- CI aims at half an hour, and the final `.ci/run` of this state took
+  38 min 24 s on eight cores with nothing else running. The memory BIST's
+  suite grew by 56 cases at both builds, and its tests end last in `make
+  test`. Its time pinned to two cores has not been measured.
 
 The logic BIST controller:
 
@@ -407,18 +408,12 @@ The logic BIST controller:
   abort cannot be read, and the sequencer checker's state assertions cover
   them. The state field is not walked around a register reset.
 
-The memory BIST and repair engine, which is not released:
+The memory BIST and repair engine:
 
-- It has not been laid out. `make pnr PNR_RUNS=gd_mbist:4` is set up but has
-  not run, because the controller's layout needed the host to itself and two
-  layouts never route together. `make synth GD_TOP=gd_mbist` gives 37,429
-  cells with four macros, below the 40,000 up to which a block is laid out
-  whole. The six analyzers of each memory are the largest part (about 4,600
-  cells a memory).
-- The whole-top ownership proof is made at the reduced build. That the pins
-  of a memory not under test carry exactly its functional request is
-  checked in simulation only. The analyzer proof holds for the reduced
-  build's eight rows.
+- The whole-top proofs, of a memory under test and of a free memory's
+  functional path, are made at the reduced build, and the free memory's read
+  data is compared at one freely chosen bit. The analyzer proof holds for
+  the reduced build's eight rows.
 - The testbench replaces the reduced build's storage array (`gd_mb_array`)
   by its own fault-injecting model, so that file is checked only by lint,
   elaboration and the column-shifter and whole-top proofs, and is excluded
@@ -442,12 +437,18 @@ The memory BIST and repair engine, which is not released:
   cycle clear the live repair sets and, with `mb_auto` high, start a power-on
   run. This is specified and tested (`mb7_meet_*`). Where that is not
   wanted, the two reset sources must be kept apart.
-- Resets that meet while a run is active, a functional reset in the drain of
-  a run that a register reset aborted, and `STATUS` bits 6 and 7 in that
-  drain are specified but not tested, because the model refuses the first
-  two and the cases mask the bits.
-- The random cases of `make mbist_seeds` have no power-on run and no resets
-  that meet. The directed cases cover both.
+- Some outcomes at the edges of a run are set by the specification to what
+  the design does, with the reason in the design review (MB-12 to MB-15):
+  a `CTRL` abort of the power-on run clears the power-on flag even when the
+  run ends by A + 1, so a reset that then cuts the run does not start it
+  again. A functional access dropped in the cycle before a reset of either
+  domain is lost from `ERR`. A functional reset in the drain of a run that a
+  register reset aborted records nothing and reads not busy from its first
+  cycle. An abort in the cycle before the raw pass ends stages the solution
+  but never raises `STATUS` bit 7. During a repair run, `MEM_RESULT` bit 3
+  of the raw pass still reads in the verify pass's first cycle.
+- The model refuses two pulses of one reset pin that overlap or touch,
+  because the testbench drives pin levels.
 - The analyzer's unit test keeps at least six cycles between the start of an
   analysis and its first fail word, which is the closest the block can bring
   them. A single run with no gap passed on 3,000 streams and is not in CI.
