@@ -82,7 +82,7 @@ Sizes
      - 256 × 511 bits
      - two fakeram7_256x256 macros
    * - slice queue
-     - 7 × 545 bits
+     - 7 × 544 bits
      - flops
    * - syndrome queue
      - 32 × 60 bits

@@ -291,10 +291,11 @@ Memory BIST and repair engine
 
 Cases MB-1 to MB-5 were worked through the engine's specification before
 design work, in ordinary operation, limits, errors, mode changes and the
-budgets. The six-order redundancy analyzer was tried on a stuck column seen
-first, mixed row and column faults, words with two uncovered columns and
-faults in the spare columns, and no fail stream was found that it misses. The
-clock counts and timing paths were recomputed and found sound. MB-6 came
+budgets. The six-order redundancy analyzer is checked against a brute-force
+repair search on 12,012 fail streams per size (``mb_bira_addr5``,
+``mb_bira_addr11``), among them stuck columns, dead rows, mixed row and
+column faults, words with many failing bits and faults in the spare columns,
+and is proved complete at the reduced build (``gd_mb_bira.sby``). MB-6 came
 later and replaced the power-on rule of MB-1. Every fix below is in
 ``doc/mbist_interface.rst``. Case names refer to ``dv/tests/cases/mbist/``,
 played by ``dv/mbist/``.
@@ -389,7 +390,9 @@ played by ``dv/mbist/``.
      - ``mb6_preset_keep`` (the whole case above, no run, live set and
        traffic intact), ``mb6_preset_cut``, ``mb6_preset_cut_long``,
        ``mb6_abort_preset``, ``mb6_both_restart``,
-       ``mb6_preset_before_auto``, their full-build versions and
+       ``mb6_preset_before_auto``, the full-build cases
+       ``mb6_preset_keep_full``, ``mb6_preset_cut_full``,
+       ``mb6_preset_cut_raw_full``, ``mb6_both_restart_full`` and
        ``mb6_rst_cut_full``, and the MB-1 tests, of which ``mb1_auto_late``
        now expects no run after a register reset alone
    * - MB-7
