@@ -31,7 +31,8 @@ Units
        into a 64-bit funnel and presents a 48-bit window
    * - ``gd_index_dec``
      - decodes one codeword or payload chunk per clock, owns the stream
-       structure and the error rules, issues commands against credits
+       structure and the error rules, issues commands against credits, and
+       assembles literal and write data in ``gd_index_payload``
    * - ``gd_dict_store``
      - executes hits, mask reads and writes on one single-port SRAM in stream
        order, applies inversions, writes the slice queue
