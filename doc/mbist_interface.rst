@@ -360,9 +360,10 @@ A + 1 stages nothing, and its outcomes read 0. One whose raw pass ends in
 cycle A + 1 stages its solution but does not go on to its verify pass, so
 ``STATUS`` bit 7 stays 0. One whose raw pass has ended by cycle A goes on to
 its verify pass, and bit 7 reads 1 from the cycle after the raw pass ends to
-the end of the run. The run reads done, aborted and not passed. A run whose end cycle is A + 1 or earlier ends as it would have, and
-the abort has no effect. The power-on flag is still cleared in that case when
-the run is the power-on run. An abort while no run is active has no effect.
+the end of the run. The run reads done, aborted and not passed. A run whose
+end cycle is A + 1 or earlier ends as it would have, and the abort has no
+effect. The power-on flag is still cleared in that case when the run is the
+power-on run. An abort while no run is active has no effect.
 
 Errors
 ------
@@ -407,9 +408,10 @@ spares: 0 RRCC, 1 RCRC, 2 RCCR, 3 CRRC, 4 CRCR, 5 CCRR.
   column set. If its row set holds the word's row, or U is empty, nothing
   changes. Otherwise the next entry of its order decides. R puts the row in
   the lowest free row entry. C puts every column of U, in increasing order, in
-  the lowest free column entries, which needs the next |U| entries of its
-  order to be C. An analyzer whose order has no entry left, or whose next
-  entries cannot take U, has failed and ignores every later word.
+  the lowest free column entries, which needs the next k entries of its order
+  to be C, with k the number of columns in U. An analyzer whose order has no
+  entry left, or whose next entries cannot take U, has failed and ignores
+  every later word.
 - At the end of the raw pass the solution is the set of the successful
   analyzer with the fewest valid entries, the lowest-numbered on a tie. The
   outcome is no fail when the pass had no fail word, repaired when an analyzer
@@ -487,8 +489,8 @@ transfer takes two cycles.
      - [0] busy, [1] started, [2] done, [3] pass, [4] aborted, [5] power-on
        flag, [6] the current or last run was the power-on run, [7] the run is
        in its verify pass (from cycle S + 2 of a verify run, and from cycle
-       E + 1 of the raw pass of a repair run that goes on to its verify pass, to the
-       run's end E). 0x20 after a reset of both domains, and a register
+       E + 1 of the raw pass of a repair run that goes on to its verify pass,
+       to the run's end E). 0x20 after a reset of both domains, and a register
        reset alone keeps bit 5
    * - 0x014
      - ``ERR``
@@ -640,26 +642,27 @@ whose cycle S + 1 falls in the reset begins no run. Its results read 0 from
 cycle S + 2, as for any start, and the run reads done, aborted and not passed
 from then on.
 
-``presetn`` alone returns the registers, ``ERR``, the results, the outcomes and
-the solution to their reset values. The power-on flag keeps its value. A
-running test is aborted as by ``CTRL``, with cycle A the cycle before the first
-cycle R of the reset, with one difference: a run whose end cycle E is R is cut
-as well, because its outcomes are reset before its staged sets would be
+``presetn`` alone returns the registers, ``ERR``, the results, the outcomes
+and the solution to their reset values. The power-on flag keeps its value. A
+running test is aborted as by ``CTRL``, with cycle A the cycle before the
+first cycle R of the reset, with one difference: a run whose end cycle E is R
+is cut as well, because its outcomes are reset before its staged sets would be
 written, so nothing is written to the live sets and the power-on flag stays
-set unless a ``CTRL`` abort accepted in the run has cleared it. A ``CTRL`` abort accepted while a run that a register reset aborted still
-drains has no further effect, and the power-on flag stays set. In that drain
-``STATUS`` reads busy, bit 7 follows the pass as in any run, and bits 1 to 4
-and 6 read 0. The register domain keeps no record of such a run, so it
-records nothing at its end, and done, pass and aborted stay 0 and ``mb_done``
-and ``mb_pass`` stay low until the next start. A functional reset in the drain
+set unless a ``CTRL`` abort accepted in the run has cleared it. A ``CTRL``
+abort accepted while a run that a register reset aborted still drains has no
+further effect, and the power-on flag stays set. In that drain ``STATUS``
+reads busy, bit 7 follows the pass as in any run, and bits 1 to 4 and 6
+read 0. The register domain keeps no record of such a run, so it records
+nothing at its end, and done, pass and aborted stay 0 and ``mb_done`` and
+``mb_pass`` stay low until the next start. A functional reset in the drain
 ends the run at once, and ``STATUS`` reads not busy from the reset's first
-cycle R, because only the drain held the busy bit. The same holds for a run that a register
-reset meets in the drain of a ``CTRL`` abort. A start whose cycle S + 1 falls
-in the register reset begins no run. The reset writes no result, so the
-results read as never run until the next start. A transfer whose access phase
-finds the register domain in reset completes with PSLVERR, reads 0 and has no
-effect. Functional accesses of memories that are not under test continue
-through it, and every live set keeps its value.
+cycle R, because only the drain held the busy bit. The same holds for a run
+that a register reset meets in the drain of a ``CTRL`` abort. A start whose
+cycle S + 1 falls in the register reset begins no run. The reset writes no
+result, so the results read as never run until the next start. A transfer
+whose access phase finds the register domain in reset completes with PSLVERR,
+reads 0 and has no effect. Functional accesses of memories that are not under
+test continue through it, and every live set keeps its value.
 
 The live repair sets are cleared, and the power-on flag is set, only when
 ``rst_n`` and ``presetn`` are asserted together, that is, when both pins are
