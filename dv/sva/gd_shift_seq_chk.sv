@@ -18,6 +18,8 @@ module gd_shift_seq_chk #(
     input wire        shift,
     input wire        chain_shift_en,
     input wire [13:0] cnt_q,
+    input wire        cnt_last_q,
+    input wire        cnt_full_q,
     input wire        capture_q,
     input wire        resume,
     input wire        hs_start,
@@ -88,6 +90,18 @@ module gd_shift_seq_chk #(
   assert property (chain_shift_en |-> gap_q > {1'b0, fe_cadence_m1});
 
   // SHIFT COUNT
+  // The queue is empty until a stream opens, and the restart of that open loads the shift count,
+  // so a wrong reset value is seen only here.
+  reg opened_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) opened_q <= 1'b0;
+    else if (fe_start) opened_q <= 1'b1;
+  end
+
+  a_cnt_reset :
+  assert property (!opened_q |-> cnt_q == 14'd0 && !cnt_last_q && !cnt_full_q);
+
   a_cnt_within_length :
   assert property (cnt_q <= {1'b0, fe_length_m1} + 14'd1);
 
@@ -167,6 +181,8 @@ bind gd_shift_seq gd_shift_seq_chk #(
     .shift            (shift),
     .chain_shift_en   (chain_shift_en),
     .cnt_q            (cnt_q),
+    .cnt_last_q       (cnt_last_q),
+    .cnt_full_q       (cnt_full_q),
     .capture_q        (capture_q),
     .resume           (resume),
     .hs_start         (hs_start),

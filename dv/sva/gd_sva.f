@@ -1,6 +1,7 @@
 dv/sva/gd_fifo_chk.sv
 dv/sva/gd_stream_fe_chk.sv
 dv/sva/gd_index_dec_chk.sv
+dv/sva/gd_index_payload_chk.sv
 dv/sva/gd_dict_store_chk.sv
 dv/sva/gd_shift_seq_chk.sv
 dv/sva/gd_capture_hs_chk.sv
