@@ -520,7 +520,34 @@ was rewritten and its line was gone, and row 61 was drawn in its place.
 named in its row, after checking that the test passes on the unmutated copy. A
 mutant is killed when its test fails or the cycle watchdog fires. A survivor
 is either proved equivalent with eqy (``dv/mutants/eqy/``) or waived with a
-reason in the table, two at most.
+reason in the table, two at most. No row is waived.
+
+A fault in the reset value of a register that is always loaded before it is
+read cannot be seen at the ports. For such a register the unit's checker
+asserts that it reads as reset until the event that first loads it after a
+reset, which kills these rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - assertion
+     - register reads as reset until
+   * - 15
+     - ``a_cnt_reset`` in ``gd_shift_seq_chk``
+     - the first stream open (shift count)
+   * - 18
+     - ``a_chunk_count_reset`` in ``gd_index_payload_chk``
+     - the first literal or dictionary write (payload chunk count)
+   * - 38
+     - ``a_run_config_reset`` in ``gd_lb_seq_chk``
+     - the first start (controller run configuration)
+   * - 47, 59
+     - ``a_counters_reset`` in ``gd_mb_seq_chk``
+     - the first start (memory BIST operation counters)
+
+``gd_index_payload_chk`` also asserts that no chunk is stepped before the
+first load after a reset (``a_step_after_load``).
 
 Each mutant's copy is cut down to its logs and result once its row is
 written, which keeps the copies below about 3 GB at two jobs where they used

@@ -237,7 +237,7 @@ not negative at either corner.
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
 | tests | 542 passed, 0 failed: 164 of the codec, 148 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
 | RTL lines and branch arms hit, the three tops | 99.9% of 975 lines and 99.9% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 186 of 186 cover points | `make coverage` |
-| mutants | 60 rows: 53 killed (all 15 of the controller and 14 of the memory BIST), 5 proved equivalent, 2 waived with reasons | `make mutants` |
+| mutants | 60 rows: 55 killed (all 15 of the controller and 14 of the memory BIST), 5 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
 | CI run time in a fresh clone | 38 min 24 s on eight cores with an empty `HOME` and nothing else running, of which 17 min 11 s for the mutant rows, whose copies peaked at 8.3 GB of disk | `.ci/run` |
@@ -358,8 +358,12 @@ The codec:
   where the specification is unclear both can share one reading.
 - Coverage counts a line or arm as hit if any instance reaches it in either
   build.
-- Mutants 15 and 18 are waived, because their reset values are never read for
-  reasons that span several units, which a module-level proof cannot show.
+- Mutants 15 and 18 change the reset values of the sequencer's `cnt_full_q`
+  and the payload unit's `slot_q`. The first stream open and the first
+  literal or dictionary write load them before they are read, so no test at
+  the ports can see them. They are killed by the checkers' assertions that
+  the shift count reads as reset until the first stream opens and the chunk
+  count until the first payload load.
 - A dictionary write whose command is issued in one of the last two cycles
   before a codec reset may be kept or lost, as the specification allows. The
   current RTL loses both, and `dict_write_reset` and `dict_write_reset_sweep`
