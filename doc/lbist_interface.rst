@@ -705,13 +705,18 @@ run waits for the handshake to be idle like any start.
 registers and ``PROG_ADDR`` to their reset values. A running test is aborted
 as by ``CTRL``. The controller stays busy until the abort completes and then
 writes no result and sets no error bit, so the results read as never run
-until the next start. A transfer whose access phase finds the register domain
-in reset completes with PSLVERR, reads 0 and has no effect. A transfer in the
-first cycle after the reset sees the reset values, and a start there is
-refused if the aborted run is still active.
+until the next start. The phase number and ``PATTERN`` are not reset by
+``presetn``, so they read as after an abort by ``CTRL``. A transfer whose
+access phase finds the register domain in reset completes with PSLVERR, reads
+0 and has no effect. A transfer in the first cycle after the reset sees the
+reset values, and a start there is refused if the aborted run is still
+active.
 
 The capture handshake, with its acknowledge synchronizer, is reset only when
-``rst_n`` and ``presetn`` are asserted together. The clock controller must be
+``rst_n`` and ``presetn`` are asserted together. It is in reset in the cycles
+in which both domains are in reset, so two pulses whose pins are low together
+for at least one clock reset it, in whichever order they fall and rise, and
+two pulses that do not overlap leave it running. The clock controller must be
 reset with them, so that its acknowledge is low when they end. After any
 reset, and at every start, the controller makes no shift and raises no request
 until the handshake is idle. The program memory is never reset, and its

@@ -696,7 +696,9 @@ and its chain inputs, every request, the end cycle and every result register.
 It computes the golden signatures of a program by a fault-free run. The case
 writer ``dv/model/lb_gen.py`` turns a JSON case in ``dv/tests/cases/lbist/``
 into ``setup.hex``, ``program.hex``, ``faults.hex``, ``shifts.hex``,
-``requests.hex`` and ``result.hex``.
+``requests.hex`` and ``result.hex``. A case can name variants with another
+abort cycle, clock-controller mode or latency, which the writer puts in
+subfolders of its own.
 
 The testbench (``dv/lbist/``) loads the program over APB, starts the run and
 compares every ``lb_shift_en`` cycle and ``lb_scan_in`` bit, every request
@@ -754,6 +756,23 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
        case's run with its abort, without it, and with the acknowledge stuck
        high to the limit, against the model's trace, at M = 9 and M = 4,
        every state code read)
+   * - reset edges
+     - ``reset_edges`` (the two reset pins falling together or one to four
+       clocks apart, released in either order, touching and apart, each
+       during a run whose first request waits for its acknowledge and while
+       idle with the request of a run that ended at the limit still open.
+       The request, ``lb_req_sel`` and ``lb_chain_sel`` are checked on every
+       clock, with ``RESULT``, ``ERR`` and ``STATUS`` between pulses that do
+       not overlap and after both, and a clean run against the model after
+       each), ``reset_edges_short`` (the same with the pins low together for
+       one to three clocks), ``prog_cmd_sweep`` (a ``PROG_CMD`` write and
+       read in every cycle from three before the ``rst_n`` pin falls to four
+       after the controller reset ends, with ``PSLVERR``, ``PROG_ADDR``, the
+       staged word and both program words read back) and ``status_preset``
+       (``STATUS`` and ``PATTERN`` read on every clock through a register
+       reset in a capture and in a load of the second phase, against the
+       model's trace of the same abort, reads in the reset refused), all at
+       M = 9 and M = 4
 
 The system test (``dv/lbist/system/``) puts ``gd_codec``, ``gd_lbist`` and
 ``gd_chain_mux`` on one set of chains and one clock controller, with the
@@ -767,7 +786,9 @@ The model's own tests (``dv/model/test_lbist.py``) check the tables with code
 of their own (independent phase shifter outputs, their separation, the
 compactor columns and the MISR cancellation rule), each weight's density, the
 pattern length L · cadence + W + 1 at every cadence and the independence of the
-signature from cadence, window and latency.
+signature from cadence, window and latency. They also check that the register
+reset walk's folders place the reset where the test needs it and that the
+writer refuses a variant of any other field.
 
 Memory BIST and repair engine
 -----------------------------

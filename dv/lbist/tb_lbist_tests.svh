@@ -1023,6 +1023,407 @@
     reset_occ();
   endtask
 
+  // STATUS WALK THROUGH A REGISTER RESET
+  // The case's abort cycle places a register reset instead of a CTRL abort. presetn is low for
+  // four clocks, so the register domain is in reset from t0 + abort_cycle + 1, where the model
+  // starts the abort. The root folder places it in a capture of the second phase, so the run
+  // goes on in state 7, and the shift folder in a load, where the run ends at once. Reads in the
+  // reset are refused, and every other read must equal the model's trace.
+  function automatic void preset_walk_check(input int access, input int first,
+                                            input bit pattern_pass, input logic [31:0] data,
+                                            input bit error, inout logic [7:0] states,
+                                            input string what);
+    if (access >= base + first && access < base + first + 4) begin
+      if (error !== 1'b1 || data !== 32'h0)
+        fail($sformatf("%s: 0x%08x pslverr %0d in t0 + %0d in the register reset", what, data,
+                       error, access - base));
+    end else walk_check(access, pattern_pass, data, error, states, what);
+  endfunction
+
+  task automatic preset_walk_run(input int pass, input bit with_reset, input int first,
+                                 inout logic [7:0] states, input string what);
+    int t0;
+    int next;
+    int last;
+    int held;
+    int run_end;
+    bit holding;
+    bit pattern_pass;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [31:0] held_data;
+    bit error;
+    bit held_error;
+    pattern_pass = pass >= 2;
+    address = pattern_pass ? LB_REG_PATTERN : LB_REG_STATUS;
+    holding = 1'b0;
+    run_end = int'(result_mem[0]);
+    case_start(with_reset, 1'b0, t0);
+    fork
+      pulse_presetn(t0 + first - LB_RST_STAGES, 4);
+    join_none
+    next = t0 + 2 + pass % 2;
+    last = t0 + trace_total;
+
+    while (next <= last) begin
+      walk_access(next, 1'b0, address, 32'h0, data, error);
+      if (holding)
+        preset_walk_check(held, first, pattern_pass, held_data, held_error, states, what);
+      held = next;
+      held_data = data;
+      held_error = error;
+      holding = 1'b1;
+      next += 2;
+    end
+    @(negedge clk);
+    if (holding) preset_walk_check(held, first, pattern_pass, held_data, held_error, states, what);
+
+    if (!ended || end_cycle != t0 + run_end)
+      fail($sformatf("%s: lb_chain_sel last high in t0 + %0d, expected t0 + %0d", what,
+                     end_cycle - t0, run_end));
+    if (shift_index != shift_total || request_index != request_total)
+      fail($sformatf("%s: %0d shifts and %0d requests, expected %0d and %0d", what, shift_index,
+                     request_index, shift_total, request_total));
+    checking = 1'b0;
+    reg_expect(LB_REG_RESULT, 32'h0, 1'b0, {what, ", RESULT"});
+    reg_expect(LB_REG_ERR, 32'h0, 1'b0, {what, ", ERR"});
+    reg_expect(LB_REG_FAILS, 32'h0, 1'b0, {what, ", FAILS"});
+    reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, {what, ", FIRST_SIG0"});
+    reg_expect(LB_REG_LAST_SIG0, 32'h0, 1'b0, {what, ", LAST_SIG0"});
+    reg_expect(LB_REG_LAST_SIG1, 32'h0, 1'b0, {what, ", LAST_SIG1"});
+    reg_expect(LB_REG_IRQ_STATUS, 32'h0, 1'b0, {what, ", IRQ_STATUS"});
+    reg_expect(LB_REG_CFG0, CFG0_RESET, 1'b0, {what, ", CFG0"});
+    wait_handshake_idle(cycle + 200);
+  endtask
+
+  task automatic test_status_preset();
+    string root;
+    string variants[2];
+    string labels[2];
+    int first;
+    logic [7:0] states;
+    root = case_folder;
+    variants = '{"", "/shift"};
+    labels = '{"register reset in a capture", "register reset in a load"};
+    states = '0;
+    foreach (variants[v]) begin
+      if (!load_case({root, variants[v]})) return;
+      first = int'(setup_mem[10]) + 1;
+      setup_mem[10] = 0;
+      if (trace_total < 1 || first < 8 || trace_total < int'(result_mem[0]) + 8) begin
+        fail($sformatf("%s%s: no register reset or no trace past it", root, variants[v]));
+        return;
+      end
+      if (v == 0 && (int'(result_mem[0]) < first + 5 || trace_mem[first+3][35:33] !== 3'd7)) begin
+        fail("the capture folder must keep the run going in state 7 after the register reset");
+        return;
+      end
+      if (v == 1 && int'(result_mem[0]) != first) begin
+        fail("the shift folder must end the run in the first cycle of the register reset");
+        return;
+      end
+      for (int pass = 0; pass < 4; pass++) begin
+        string what;
+        string register_name;
+        string parity;
+        register_name = "STATUS";
+        if (pass >= 2) register_name = "PATTERN";
+        parity = "even";
+        if (pass % 2 == 1) parity = "odd";
+        what = $sformatf("%s, %s in %s cycles", labels[v], register_name, parity);
+        preset_walk_run(pass, v == 0 && pass == 0, first, states, what);
+      end
+    end
+    if (states[7] !== 1'b1 || states[0] !== 1'b1)
+      fail($sformatf("STATUS states read 0x%02x, expected 7 and 0 among them", states));
+  endtask
+
+  // PROG_CMD ACROSS A CONTROLLER RESET
+  // rst_n is low for four clocks from cycle p, so the controller is in reset from p + 3 to
+  // p + 6. A command with increment, a write and then a read, is placed in every cycle from
+  // p - 3 to p + 10 and must be refused exactly in the reset.
+  task automatic test_prog_cmd_sweep();
+    localparam int LENGTH = 4;
+    logic [31:0] target_word[8];
+    logic [31:0] next_word[8];
+    logic [31:0] staged[8];
+    logic [31:0] expected_stage[8];
+    logic [31:0] expected_word[8];
+    logic [31:0] data;
+    logic [7:0] address;
+    bit error;
+    bit refused;
+    int pin;
+    string what;
+    if (!load_case(case_folder)) return;
+    void'($urandom(setup_mem[11]));
+    power_up();
+    for (int variant = 0; variant < 2; variant++)
+      for (int offset = -3; offset <= LENGTH + LB_RST_STAGES + 3; offset++) begin
+        what = $sformatf("PROG_CMD %s in p %s %0d", variant == 0 ? "write" : "read",
+                         offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+        refused = offset >= LB_RST_STAGES && offset < LB_RST_STAGES + LENGTH;
+        address = 8'($urandom_range(254, 0));
+        for (int i = 0; i < LB_STAGE_WORDS; i++) begin
+          target_word[i] = $urandom;
+          next_word[i] = $urandom;
+          staged[i] = $urandom;
+        end
+        write_word(address, target_word);
+        write_word(address + 8'd1, next_word);
+        reg_write(LB_REG_PROG_ADDR, 32'(address), 1'b0, "PROG_ADDR");
+        for (int i = 0; i < LB_STAGE_WORDS; i++)
+          reg_write(LB_REG_PROG_DATA0 + 12'(4 * i), staged[i], 1'b0, "PROG_DATA");
+        for (int i = 0; i < LB_STAGE_WORDS; i++) begin
+          expected_stage[i] = variant == 1 && !refused ? target_word[i] : staged[i];
+          expected_word[i] = variant == 0 && !refused ? staged[i] : target_word[i];
+        end
+
+        @(negedge clk);
+        pin = cycle + 12;
+        fork
+          pulse_rst(pin, LENGTH);
+        join_none
+        apb_at(pin + offset, 1'b1, LB_REG_PROG_CMD, variant == 0 ? 32'h5 : 32'h6, data, error);
+        if (error !== refused)
+          fail($sformatf("%s: pslverr %0d, expected %0d", what, error, refused));
+        apb_now(1'b0, LB_REG_PROG_DATA0, 32'h0, data, error);
+        if (error || data !== expected_stage[0])
+          fail($sformatf("%s: PROG_DATA0 0x%08x pslverr %0d in the next transfer, expected 0x%08x",
+                         what, data, error, expected_stage[0]));
+        while (cycle <= pin + LENGTH + LB_RST_STAGES) @(negedge clk);
+
+        reg_expect(LB_REG_PROG_ADDR, 32'(refused ? address : 8'(address + 8'd1)), 1'b0,
+                   {what, ", PROG_ADDR"});
+        for (int i = 0; i < LB_STAGE_WORDS; i++)
+          reg_expect(LB_REG_PROG_DATA0 + 12'(4 * i), expected_stage[i], 1'b0,
+                     $sformatf("%s, staged PROG_DATA%0d", what, i));
+        expect_word(address, expected_word, what);
+        expect_word(address + 8'd1, next_word, {what, ", next word"});
+      end
+  endtask
+
+  // RESET PINS AT DIFFERENT EDGES
+  // Each entry drives rst_n and presetn low for some clocks from offsets to a common origin.
+  // The handshake is in reset in the cycles in which both domains are, so the request falls in
+  // the first of them, and a pair that does not overlap leaves it open. The clock controller is
+  // reset in the same cycles. The short list holds pulses whose pins are low together for only
+  // one to three clocks.
+  typedef struct {
+    int ctrl_first;
+    int ctrl_last;
+    int regs_first;
+    int regs_last;
+    int both_first;
+    int both_last;
+    int last;
+  } edge_t;
+
+  int edge_rst_at[$];
+  int edge_rst_len[$];
+  int edge_preset_at[$];
+  int edge_preset_len[$];
+
+  function automatic void add_edge(input int rst_at, input int rst_len, input int preset_at,
+                                   input int preset_len);
+    edge_rst_at.push_back(rst_at);
+    edge_rst_len.push_back(rst_len);
+    edge_preset_at.push_back(preset_at);
+    edge_preset_len.push_back(preset_len);
+  endfunction
+
+  function automatic void edge_list(input bit short);
+    edge_rst_at.delete();
+    edge_rst_len.delete();
+    edge_preset_at.delete();
+    edge_preset_len.delete();
+    if (short) begin
+      for (int d = 1; d <= 3; d++) begin
+        add_edge(0, 4, d, 4);
+        add_edge(d, 4, 0, 4);
+      end
+      return;
+    end
+
+    // falling together, rising together or apart
+    add_edge(0, 8, 0, 8);
+    add_edge(0, 8, 0, 10);
+    add_edge(0, 10, 0, 8);
+
+    // one pin 1 to 4 clocks later, released in the same or the other order
+    for (int d = 1; d <= 4; d++) begin
+      add_edge(0, 8, d, 8);
+      add_edge(0, d + 10, d, 8);
+      add_edge(d, 8, 0, 8);
+      add_edge(d, 8, 0, d + 10);
+    end
+
+    // falling together for four clocks, touching, apart
+    add_edge(0, 4, 0, 4);
+    add_edge(0, 4, 4, 4);
+    add_edge(4, 4, 0, 4);
+    add_edge(0, 4, 10, 4);
+    add_edge(10, 4, 0, 4);
+  endfunction
+
+  function automatic string edge_name(input int index);
+    return $sformatf("rst_n low %0d clocks from o + %0d, presetn %0d from o + %0d",
+                     edge_rst_len[index], edge_rst_at[index], edge_preset_len[index],
+                     edge_preset_at[index]);
+  endfunction
+
+  function automatic edge_t edge_at(input int origin, input int index);
+    edge_t e;
+    e.ctrl_first = origin + edge_rst_at[index] + LB_RST_STAGES;
+    e.ctrl_last = e.ctrl_first + edge_rst_len[index] - 1;
+    e.regs_first = origin + edge_preset_at[index] + LB_RST_STAGES;
+    e.regs_last = e.regs_first + edge_preset_len[index] - 1;
+    e.both_first = e.ctrl_first > e.regs_first ? e.ctrl_first : e.regs_first;
+    e.both_last = e.ctrl_last < e.regs_last ? e.ctrl_last : e.regs_last;
+    e.last = e.ctrl_last > e.regs_last ? e.ctrl_last : e.regs_last;
+    return e;
+  endfunction
+
+  task automatic edge_drive(input int origin, input int index, input edge_t e);
+    fork
+      pulse_rst(origin + edge_rst_at[index], edge_rst_len[index]);
+      pulse_presetn(origin + edge_preset_at[index], edge_preset_len[index]);
+    join_none
+    if (e.both_first <= e.both_last)
+      fork
+        begin
+          to_cycle(e.both_first);
+          occ_rst_n <= 1'b0;
+          idle_cycles(e.both_last - e.both_first + 1);
+          occ_rst_n <= 1'b1;
+        end
+      join_none
+  endtask
+
+  // Checks the request, lb_req_sel and lb_chain_sel from the origin to a few clocks after the
+  // later reset. With room between two resets that do not overlap, RESULT, ERR and STATUS are
+  // read there: after the controller reset they hold what the run left, after the register
+  // reset they read as reset, and STATUS shows a running capture in state 7.
+  task automatic edge_watch(input int origin, input edge_t e, input bit running,
+                            input logic [31:0] ctrl_result, input logic [31:0] ctrl_err,
+                            input string what);
+    bit overlap;
+    bit ctrl_first;
+    int gap_first;
+    int gap_last;
+    overlap = e.both_first <= e.both_last;
+    ctrl_first = e.ctrl_first < e.regs_first;
+    gap_first = (ctrl_first ? e.ctrl_last : e.regs_last) + 1;
+    gap_last = (ctrl_first ? e.regs_first : e.ctrl_first) - 1;
+    fork
+      begin
+        bit reported;
+        reported = 1'b0;
+        for (int t = origin; t <= e.last + 6; t++) begin
+          logic open;
+          logic selected;
+          at_negedge_of(t);
+          open = !overlap || t < e.both_first;
+          selected = running && t < e.ctrl_first;
+          if (!reported && (lb_capture_req !== open || lb_req_sel !== open ||
+                            lb_chain_sel !== selected)) begin
+            fail($sformatf("%s: request %b req_sel %b chain_sel %b in o + %0d, expected %b %b %b",
+                           what, lb_capture_req, lb_req_sel, lb_chain_sel, t - origin, open, open,
+                           selected));
+            reported = 1'b1;
+          end
+        end
+      end
+      if (!overlap && gap_last - gap_first >= 5) begin
+        logic [31:0] data[3];
+        logic [31:0] expected[3];
+        bit error[3];
+        apb_at(gap_first, 1'b0, LB_REG_RESULT, 32'h0, data[0], error[0]);
+        apb_now(1'b0, LB_REG_ERR, 32'h0, data[1], error[1]);
+        apb_now(1'b0, LB_REG_STATUS, 32'h0, data[2], error[2]);
+        expected[0] = ctrl_first ? ctrl_result : 32'h0;
+        expected[1] = ctrl_first ? ctrl_err : 32'h0;
+        expected[2] = running && !ctrl_first ? 32'h0001_000f : 32'h0001_0000;
+        for (int i = 0; i < 3; i++)
+          if (error[i] || data[i] !== expected[i])
+            fail($sformatf("%s: read %0d between the resets 0x%08x pslverr %0d, expected 0x%08x",
+                           what, i, data[i], error[i], expected[i]));
+      end
+    join
+  endtask
+
+  task automatic test_reset_edges(input bit short);
+    string root;
+    int t0;
+    int rise;
+    int origin;
+    edge_t e;
+    logic [31:0] cut_values[7];
+    if (!load_case(case_folder)) return;
+    root = case_folder;
+    if (request_total < 1 || setup_mem[6] != OCC_ANSWER || case_latency() < 24 ||
+        int'(setup_mem[3]) < case_latency() + 8) begin
+      fail("the case needs a first request that waits at least 24 clocks inside its window");
+      return;
+    end
+    edge_list(short);
+
+    // DURING A RUN, THE FIRST REQUEST WAITING FOR ITS ACKNOWLEDGE
+    // The run ends when the controller reset begins, whichever pin falls first, because a
+    // register reset alone waits for the handshake.
+    foreach (edge_rst_at[i]) begin
+      string what;
+      what = {"run, ", edge_name(i)};
+      case_start(i == 0, 1'b0, t0);
+      rise = t0 + int'(request_mem[0]);
+      origin = rise;
+      e = edge_at(origin, i);
+      if (e.last + 6 >= rise + 3 + case_latency()) begin
+        fail($sformatf("%s: the acknowledge would rise inside the resets", what));
+        return;
+      end
+      cut = e.ctrl_first;
+      request_cut = e.ctrl_first;
+      cut_expected(e.ctrl_first - t0, cut_values);
+      edge_drive(origin, i, e);
+      edge_watch(origin, e, 1'b1, cut_values[0], cut_values[6], what);
+      if (!ended || end_cycle != e.ctrl_first - 1)
+        fail($sformatf("%s: lb_chain_sel last high in o + %0d, expected o + %0d", what,
+                       end_cycle - origin, e.ctrl_first - 1 - origin));
+      check_prefix(what);
+      checking = 1'b0;
+      expect_results(32'h0, 32'h0, what);
+      reg_expect(LB_REG_FIRST_SIG0, 32'h0, 1'b0, {what, ", FIRST_SIG0"});
+      reg_expect(LB_REG_CFG0, CFG0_RESET, 1'b0, {what, ", CFG0"});
+      wait_handshake_idle(cycle + 200);
+      run_case(1'b0, {"next run after the ", what});
+    end
+
+    // IDLE, THE REQUEST OF A RUN THAT ENDED AT THE LIMIT STILL OPEN
+    if (!load_case({root, "/silent"})) return;
+    if (setup_mem[6] != OCC_SILENT || (result_mem[7] & ERR_CLOCK) == 0) begin
+      fail("the silent folder must end its run at the limit");
+      return;
+    end
+    foreach (edge_rst_at[i]) begin
+      string what;
+      what = {"idle, ", edge_name(i)};
+      run_case(1'b0, "run to the limit");
+      if (lb_capture_req !== 1'b1 || lb_req_sel !== 1'b1)
+        fail($sformatf("%s: the request is not open after the limit", what));
+      origin = cycle + 4;
+      e = edge_at(origin, i);
+      edge_drive(origin, i, e);
+      edge_watch(origin, e, 1'b0, result_mem[1], result_mem[7], what);
+      expect_results(32'h0, 32'h0, what);
+      occ.mode = OCC_ANSWER;
+      wait_handshake_idle(cycle + 200);
+      if (lb_req_sel !== 1'b0) fail($sformatf("%s: lb_req_sel high after the handshake", what));
+    end
+    if (!load_case(root)) return;
+    run_case(1'b0, "answered run after the resets");
+  endtask
+
   // A PHASE OF 2^24 PATTERNS
   // Shifts and requests are counted only, and the waits between the PATTERN
   // reads of probes.hex are made by time, because clock-by-clock waits would
@@ -1088,6 +1489,10 @@
       "abort_after_preset": test_abort_after_preset();
       "both_resets_ack": test_both_resets_ack();
       "status_walk": test_status_walk();
+      "status_preset": test_status_preset();
+      "prog_cmd_sweep": test_prog_cmd_sweep();
+      "reset_edges": test_reset_edges(1'b0);
+      "reset_edges_short": test_reset_edges(1'b1);
       "pattern_wrap": test_pattern_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase

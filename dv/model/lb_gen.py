@@ -12,11 +12,16 @@ from model import lbist  # noqa: E402
 WATCHDOG_MARGIN = 2000
 
 # The status walk also runs its case without the abort and with the acknowledge stuck high, each
-# written as a case of its own in a subfolder.
+# written as a case of its own in a subfolder. A case may name more variants under "variants".
 STATUS_VARIANTS = {
     "full": {"abort_cycle": 0},
     "stuck": {"abort_cycle": 0, "occ_mode": lbist.OCC_STUCK_HIGH},
 }
+VARIANT_FIELDS = ("abort_cycle", "occ_mode", "latency")
+
+# Directed tests that read STATUS and PATTERN on every clock, and how many clocks they read after
+# the end. The register reset walk reads on past a reset that ends the run at once.
+TRACED = {"status_walk": 4, "status_preset": 16}
 
 
 def setup_values(case, result):
@@ -57,7 +62,7 @@ def write_lines(path, lines):
         handle.write("\n")
 
 
-def write_case(case, result, folder, trace=False):
+def write_case(case, result, folder, after=0):
     os.makedirs(folder, exist_ok=True)
     registers = result.registers()
 
@@ -79,10 +84,10 @@ def write_case(case, result, folder, trace=False):
                  for cycle, snapshot in result.events])
 
     # STATUS[15:0] and PATTERN read in every cycle from t0 + 1 to a few cycles after the end
-    if trace:
+    if after:
         write_lines(os.path.join(folder, "status.hex"),
                     [f"{cycle:08x}{status:08x}{pattern:08x}"
-                     for cycle, (status, pattern) in enumerate(lbist.status_trace(result, case.config), 1)])
+                     for cycle, (status, pattern) in enumerate(lbist.status_trace(result, case.config, after), 1)])
 
     # PATTERN reads of a long run, cycle and value
     if case.description.get("long"):
@@ -111,15 +116,20 @@ def generate(path, parent):
         if problems:
             return False, f"{case.name or name}: FAIL {'; '.join(problems)}"
         folder = os.path.join(parent, case.name)
-        walk = case.description.get("directed") == "status_walk"
-        write_case(case, result, folder, walk)
-        if walk:
-            for variant, changes in STATUS_VARIANTS.items():
-                other = copy.copy(case)
-                other.config = copy.copy(case.config)
-                for key, value in changes.items():
-                    setattr(other.config, key, value)
-                write_case(other, other.run(), os.path.join(folder, variant), True)
+        directed = case.description.get("directed")
+        after = TRACED.get(directed, 0)
+        write_case(case, result, folder, after)
+        variants = dict(STATUS_VARIANTS) if directed == "status_walk" else {}
+        variants.update(case.description.get("variants", {}))
+        for variant, changes in variants.items():
+            other = copy.copy(case)
+            other.config = copy.copy(case.config)
+            for key, value in changes.items():
+                if key not in VARIANT_FIELDS:
+                    raise lbist.ModelError(f"variant {variant}: {key} cannot be changed")
+                setattr(other.config, key, value)
+            other.config.check()
+            write_case(other, other.run(), os.path.join(folder, variant), after)
         return True, summary(case, result)
     except (lbist.ModelError, KeyError, ValueError, TypeError) as error:
         return False, f"{name}: FAIL {error}"

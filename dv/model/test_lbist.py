@@ -435,6 +435,49 @@ def test_writer_files(name, tmp_path):
     assert result[1] & 0b11 == 0b11
 
 
+# A register reset is walked as an abort from its first cycle. The capture folder must still be
+# running after the four reset cycles, the shift folder must end in the first, and both traces
+# must reach past the reset with the phase number and PATTERN kept after the end.
+@pytest.mark.parametrize("name", ["dir_m4_status_preset", "dir_lb_status_preset"])
+def test_register_reset_walk_files(name, tmp_path):
+    ok, line = generate(os.path.join(CASES, name + ".json"), str(tmp_path))
+    assert ok, line
+    with open(os.path.join(CASES, name + ".json")) as handle:
+        description = json.load(handle)
+    folders = [(tmp_path / name, description["abort_cycle"] + 1),
+               (tmp_path / name / "shift", description["variants"]["shift"]["abort_cycle"] + 1)]
+    for index, (folder, first) in enumerate(folders):
+        end = int((folder / "result.hex").read_text().split()[0], 16)
+        rows = [(int(row[:8], 16), int(row[8:16], 16), int(row[16:], 16))
+                for row in (folder / "status.hex").read_text().split()]
+        assert [cycle for cycle, _, _ in rows] == list(range(1, end + 17))
+        states = {cycle: (status >> 1) & 7 for cycle, status, _ in rows}
+        if index == 0:
+            assert end >= first + 5 and all(states[t] == lbist.ST_STOP for t in range(first, end + 1))
+        else:
+            assert end == first and states[first] == lbist.ST_SHIFT
+        at_end = rows[end - 1]
+        assert at_end[1] >> 8 == 1 and at_end[2] > 0
+        assert all((status, pattern) == (at_end[1] & ~0xF, at_end[2]) for _, status, pattern in rows[end:])
+
+
+def test_writer_variants(tmp_path):
+    ok, line = generate(os.path.join(CASES, "dir_m4_reset_edges.json"), str(tmp_path))
+    assert ok, line
+    silent = [int(v, 16) for v in (tmp_path / "dir_m4_reset_edges" / "silent" / "result.hex").read_text().split()]
+    clock, timeout = 1 << lbist.ERR_CLOCK, 1 << lbist.ERR_TIMEOUT
+    assert silent[7] == clock | timeout and silent[1] == 0x3 | (clock | timeout) << 4
+    assert silent[9] == 1
+
+    with open(os.path.join(CASES, "dir_m4_reset_edges.json")) as handle:
+        description = json.load(handle)
+    description["variants"] = {"longer": {"length": 3}}
+    path = tmp_path / "bad.json"
+    path.write_text(json.dumps(description))
+    ok, line = generate(str(path), str(tmp_path))
+    assert not ok and "cannot be changed" in line
+
+
 def test_case_files_parse():
     for file in sorted(os.listdir(CASES)):
         if file.endswith(".json") and not file.startswith(("dir_", "sys_")):

@@ -284,7 +284,7 @@ The logic BIST controller at `M = 9`:
 | masked tails, `M = 4` | two controllers whose tails differ only where the X-mask hides them give equal ports, results and signatures, proved bounded at depth 58 for one phase, and a compare after a masked difference reached | `make formal` (`gd_lbist_xmask.sby`) |
 | cells | 37,106 including one `fakeram7_256x256` macro, of which 5,379 flops | `make synth GD_TOP=gd_lbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,195 ps (port to port), +2,043 ps register to register, +2,106 ps into the chain inputs, +2,065 ps into the compactor and MISR | `make synth GD_TOP=gd_lbist` |
-| STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it and with a stuck acknowledge, at both sizes | `make test` (`status_walk`) |
+| STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it, with a stuck acknowledge and through a register reset in a capture and in a load, at both sizes | `make test` (`status_walk`, `status_preset`) |
 | phase of 2^24 patterns, `PATTERN` wrapping, `M = 4` | passes, 44 min 26 s wall time of which 40 min 27 s simulation, beside layout runs | `make lbist_long` |
 | gate-level, `M = 4` netlist | 7,306 cells with one macro. `m4_masks_cadence_3` (weights, a phase mask, masked cells and a failing compare) equal to the model's on every shift, request and end clock and in both signatures. From X, the control outputs known and idle on the 266 clocks after an 8-clock reset, 25 register reads equal to the reset values (2 min 27 s from an empty folder) | `make gls` |
 | layout at `M = 9`, whole | 46,009 cells and one macro at 43.4% of 19,818 µm², every net routed, no DRC violation, setup slack +743 ps (WC) and +1,248 ps (BC), hold slack +33 ps (WC) and +14 ps (BC), 164.7 min of flow steps on eight threads, peak memory 17.6 GiB | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
@@ -391,9 +391,15 @@ The logic BIST controller:
   killed by the sequencer checker's assertion that the run configuration reads
   as reset until the first start. eqy could not prove it equivalent, because
   its partition proofs start from free state.
-- Around a controller reset, `prog_cmd_reset` places a `PROG_CMD` in the last
-  cycle before it and inside it, not in the other cycles, and both resets are
-  tested only with their pins falling together.
+- `prog_cmd_sweep` places a `PROG_CMD` in every cycle from three before the
+  `rst_n` pin falls to four after the controller reset ends. `reset_edges`
+  drives the two reset pins at different edges, overlapping in either order
+  and apart, during a run and while idle. Pins low together for only one or
+  two clocks are tested by `reset_edges_short`, which fails at both sizes,
+  because the ownership checker's `a_req_kept_with_owner` is disabled by the
+  pins rather than by the synchronized resets and stops the simulation when
+  the handshake reset withdraws the request. With that stop ignored, the
+  controller's pins, registers and next run are as specified in those cases.
 - The phase of 2^24 patterns, where `PATTERN` wraps, is in
   `dv/tests/cases/lbist/long/` and runs only in `make lbist_long`, outside CI,
   because at `M = 4` with L = 1 and W = 16 it is 302 million clocks. It passed
@@ -406,7 +412,9 @@ The logic BIST controller:
 - `status_walk` reads `STATUS` on every cycle that an APB read can reach.
   The cycle after the start's access phase and the first cycle of a pending
   abort cannot be read, and the sequencer checker's state assertions cover
-  them. The state field is not walked around a register reset.
+  them. `status_preset` walks `STATUS` and `PATTERN` through a register reset
+  in a capture and in a load, where the four cycles of the reset are read
+  as refused.
 
 The memory BIST and repair engine:
 
