@@ -377,8 +377,7 @@ endmodule
 /* verilator lint_off DECLFILENAME */
 module gd_lb_own_chk (
     input logic clk,
-    input logic rst_n,
-    input logic presetn,
+    input logic hs_rst_n,
     input logic lb_shift_en,
     input logic lb_chain_sel,
     input logic lb_capture_req,
@@ -388,9 +387,10 @@ module gd_lb_own_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // The handshake is cleared only by both resets together, and the rules must
-  // also hold while one domain alone is in reset.
-  default disable iff (!rst_n && !presetn);
+  // The handshake is cleared only while both domains are in reset, and the rules
+  // must also hold while one domain alone is in reset. The synchronized reset is
+  // used because the pins lead it by three clocks.
+  default disable iff (!hs_rst_n);
 
   // REQUEST AND SHIFT OWNERSHIP
   a_req_sel_covers_req :
@@ -447,8 +447,7 @@ bind gd_lb_seq gd_lb_seq_chk #(
 
 bind gd_lbist gd_lb_own_chk u_lb_own_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
-    .presetn       (presetn),
+    .hs_rst_n      (hs_rst_n),
     .lb_shift_en   (lb_shift_en),
     .lb_chain_sel  (lb_chain_sel),
     .lb_capture_req(lb_capture_req),

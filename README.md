@@ -398,12 +398,10 @@ The logic BIST controller:
 - `prog_cmd_sweep` places a `PROG_CMD` in every cycle from three before the
   `rst_n` pin falls to four after the controller reset ends. `reset_edges`
   drives the two reset pins at different edges, overlapping in either order
-  and apart, during a run and while idle. Pins low together for only one or
-  two clocks are tested by `reset_edges_short`, which fails at both sizes,
-  because the ownership checker's `a_req_kept_with_owner` is disabled by the
-  pins rather than by the synchronized resets and stops the simulation when
-  the handshake reset withdraws the request. With that stop ignored, the
-  controller's pins, registers and next run are as specified in those cases.
+  and apart, during a run and while idle, and `reset_edges_short` keeps them
+  low together for only one to three clocks. The request checks run in the
+  testbench and in the ownership checker, which is disabled by the
+  synchronized handshake reset.
 - The phase of 2^24 patterns, where `PATTERN` wraps, is in
   `dv/tests/cases/lbist/long/` and runs only in `make lbist_long`, outside CI,
   because at `M = 4` with L = 1 and W = 16 it is 302 million clocks. It passed
