@@ -282,23 +282,23 @@ The logic BIST controller at `M = 9`:
 | codec case, controller run, codec case on one set of chains | each passes, at `M = 4` and `M = 9` | `make test` (`dv/lbist/system/run.sh`) |
 | ownership at the ports, `M = 4` | proved, bounded at depth 60, and every cover point reached | `make formal` (`gd_lbist.sby`) |
 | masked tails, `M = 4` | two controllers whose tails differ only where the X-mask hides them give equal ports, results and signatures, proved bounded at depth 58 for one phase, and a compare after a masked difference reached | `make formal` (`gd_lbist_xmask.sby`) |
-| cells | 37,106 including one `fakeram7_256x256` macro, of which 5,379 flops | `make synth GD_TOP=gd_lbist` |
-| worst setup slack at 2.78 ns, slow corner, before placement | +1,195 ps (port to port), +2,043 ps register to register, +2,106 ps into the chain inputs, +2,065 ps into the compactor and MISR | `make synth GD_TOP=gd_lbist` |
+| cells | 37,067 including one `fakeram7_256x256` macro, of which 5,379 flops | `make synth GD_TOP=gd_lbist` |
+| worst setup slack at 2.78 ns, slow corner, before placement | +1,106 ps (port to port), +2,026 ps register to register, +2,124 ps into the chain inputs, +2,096 ps into the compactor and MISR | `make synth GD_TOP=gd_lbist` |
 | STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it, with a stuck acknowledge and through a register reset in a capture and in a load, at both sizes | `make test` (`status_walk`, `status_preset`) |
 | phase of 2^24 patterns, `PATTERN` wrapping, `M = 4` | passes, 44 min 26 s wall time of which 40 min 27 s simulation, beside layout runs | `make lbist_long` |
 | gate-level, `M = 4` netlist | 7,306 cells with one macro. `m4_masks_cadence_3` (weights, a phase mask, masked cells and a failing compare) equal to the model's on every shift, request and end clock and in both signatures. From X, the control outputs known and idle on the 266 clocks after an 8-clock reset, 25 register reads equal to the reset values (2 min 27 s from an empty folder) | `make gls` |
 | layout at `M = 9`, whole | 46,009 cells and one macro at 43.4% of 19,818 µm², every net routed, no DRC violation, setup slack +743 ps (WC) and +1,248 ps (BC), hold slack +33 ps (WC) and +14 ps (BC), 164.7 min of flow steps on eight threads, peak memory 17.6 GiB | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
 
-Its cells and flops per unit, from the hierarchical synthesis (41,286 cells
+Its cells and flops per unit, from the hierarchical synthesis (38,966 cells
 in all):
 
 | unit | cells | flops |
 | --- | ---: | ---: |
-| `u_prpg` | 11,036 | 576 |
-| `u_xmask` | 10,836 | 1,037 |
-| `u_prog` | 10,514 | 2,344 |
+| `u_prpg` | 11,075 | 576 |
+| `u_prog` | 10,493 | 2,344 |
+| `u_xmask` | 8,398 | 1,037 |
+| `u_seq` | 3,423 | 643 |
 | `u_regs` | 3,375 | 480 |
-| `u_seq` | 3,323 | 643 |
 | `u_misr` | 2,177 | 286 |
 | `u_capture_hs`, reset synchronizers, top | 25 | 13 |
 
