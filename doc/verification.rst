@@ -252,10 +252,12 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
        old or the new word whole, and from t + 3 the old word
      - no
    * - ``capture_edge_sweep``
-     - a capture that begins in every cycle from t − 1 to t + 5, at cadences
-       1, 2, 4 and 8 and latencies 0 and 20. One that begins by t + 2 raises
-       its request and completes, one that begins later raises none, and no
-       load shift shows from t + 3
+     - a run without reset on every shift, request and word cycle of the
+       schedule, then a capture that begins in every cycle from t − 1 to
+       t + 5, at cadences 1, 2, 4 and 8 and latencies 0 and 20. One that
+       begins by t + 2 raises its request and completes, one that begins
+       later raises none, and the load shifts up to t + 2 come in their
+       scheduled cycles and none from t + 3
      - no
    * - ``mode_apb_reset_sweep``
      - a stream that opens in every cycle from t − 1 to t + 5 and from the
@@ -269,9 +271,12 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
      - no
 
 The sweeps take the reset cycle t from the pins. The capture sweep places
-its reset around the cycle in which each capture begins, which it takes from
-a run of the design without a reset, after checking that run against the
-specification's shift and request rules.
+its pins from the schedule of the stream, which the testbench computes from
+the stream and the mode by the sampling, decode, credit and sequencer rules
+of the interface (``predict_schedule``), never from a run of the design. It
+gives the cycles of every shift, capture request and output word for a
+stream that opens in cycle 0, and agrees with the model on the sweep's
+streams at both builds.
 
 Cover points
 ------------

@@ -11,6 +11,23 @@
   logic [OUTW-1:0] expected_words[$];
   logic [63:0] expected_records[$];
 
+  // Items of the stream being built, for the schedule prediction
+  localparam int PLAN_NONE = 0;  // issues no command, or one that skips the slice queue
+  localparam int PLAN_START = 1;
+  localparam int PLAN_SLICE = 2;
+  localparam int PLAN_MASK = 3;
+  localparam int PLAN_CAPTURE = 4;
+  localparam int PLAN_END = 5;
+  int plan_sizes[$];
+  int plan_kinds[$];
+  bit plan_ended;
+  bit plan_flush;  // the end-of-stream command carries a flush
+
+  function automatic void plan_item(input int size, input int kind);
+    plan_sizes.push_back(size);
+    plan_kinds.push_back(kind);
+  endfunction
+
   function automatic word_t active_mask(input int active);
     word_t mask;
     mask = '0;
@@ -27,6 +44,10 @@
     build_pending = 1'b0;
     u_tester.stream_bits.delete();
     u_chains.set_geometry(length, active);
+    plan_sizes.delete();
+    plan_kinds.delete();
+    plan_ended = 1'b0;
+    plan_flush = 1'b0;
   endfunction
 
   function automatic void push_field(input logic [31:0] value, input int width);
@@ -63,10 +84,13 @@
     push_field(index, 8);
     for (int j = 0; j < build_active; j++) u_tester.stream_bits.push_back(data[j]);
     dictionary[index] = data & active_mask(build_active);
+    plan_item(15, PLAN_NONE);
+    for (int left = build_active; left > 0; left -= 16) plan_item(left > 16 ? 16 : left, PLAN_NONE);
   endfunction
 
   function automatic void cw_pattern_start();
     push_field(32'b1111_000_0, 8);
+    plan_item(8, PLAN_START);
   endfunction
 
   function automatic void cw_hit(input int index);
@@ -74,28 +98,35 @@
     push_field(index, build_width);
     push_expected();
     expected_shifts.push_back(dictionary[index]);
+    plan_item(1 + build_width + ((build_diag && build_pending) ? OUTW : 0), PLAN_SLICE);
   endfunction
 
   function automatic void cw_capture();
     push_field(32'b1111_001, 7);
     build_pending = 1'b1;
+    plan_item(7, PLAN_CAPTURE);
   endfunction
 
   // The flush leaves zero slices, one per unload cycle.
   function automatic void cw_end(input bit flush);
     if (!build_pending) flush_words.delete();
     push_field(32'b1111_100, 7);
+    plan_item(7, PLAN_NONE);
     if (build_pending) begin
       for (int k = 0; k < build_length; k++) begin
         push_expected();
         if (flush) expected_shifts.push_back('0);
+        if (build_diag) plan_item(OUTW, PLAN_SLICE);
       end
     end
+    plan_flush = build_pending && !build_diag;
+    plan_ended = 1'b1;
     build_pending = 1'b0;
   endfunction
 
   function automatic void cw_reserved();
     push_field(32'b1111_101, 7);
+    plan_item(7, PLAN_NONE);
   endfunction
 
   function automatic void fill_dictionary(input int entries);
@@ -245,6 +276,212 @@
     return 32'(channels - 1) | (32'(width - 2) << 4) | (32'(depth - 1) << 8) |
         (32'(cadence - 1) << 16) | (32'(diag) << 24);
   endfunction
+
+  // SPECIFIED SCHEDULE
+  // Cycles of the stream just built if it opens in cycle 0 with the codec
+  // idle, from the sampling, decode, credit and sequencer rules of the
+  // interface, with the tester sending whenever tst_ready is high. Every
+  // capture must find its pattern full and complete its handshake within the
+  // window.
+  int plan_shifts[$];  // cycles in which chain_shift_en is high
+  int plan_words[$];  // cycles in which tst_out_valid is high
+  int plan_begins[$];  // cycles in which a capture begins
+
+  function automatic void predict_schedule(input int channels, input int cadence, input int window);
+    int remaining;
+    int occupancy;
+    int next;
+    int credits;
+    bit credit_return;
+    bit closing;
+    bit closed;
+    int entry_kinds[$];
+    int entry_arrivals[$];
+    int since;
+    int count;
+    bit pattern_open;
+    bit pending;
+    int capture_pop;
+    int flush_left;
+    bit idle;
+
+    plan_shifts.delete();
+    plan_words.delete();
+    plan_begins.delete();
+    if (!plan_ended) begin
+      mismatch("schedule asked for a stream without an end of stream");
+      return;
+    end
+    remaining = 0;
+    foreach (plan_sizes[i]) remaining += plan_sizes[i];
+    occupancy = 0;
+    next = 0;
+    credits = 6;
+    credit_return = 1'b0;
+    closing = 1'b0;
+    closed = 1'b0;
+    since = 8;
+    count = 0;
+    pattern_open = 1'b0;
+    pending = 1'b0;
+    capture_pop = -1;
+    flush_left = build_length;
+    idle = 1'b0;
+    for (int cycle = 1; !idle; cycle++) begin
+      bit sample;
+      bit used;
+      bit shift;
+      int consumed;
+      int popped;
+
+      // front end and decoder
+      sample = !closed && remaining > 0 && occupancy + channels <= 64;
+      used = 1'b0;
+      consumed = 0;
+      if (closing) begin
+        entry_kinds.push_back(PLAN_END);
+        entry_arrivals.push_back(cycle + 4);
+        closing = 1'b0;
+        closed = 1'b1;
+      end else if (!closed && occupancy >= plan_sizes[next]) begin
+        if (plan_kinds[next] == PLAN_NONE || credits > 0 || credit_return) begin
+          consumed = plan_sizes[next];
+          if (plan_kinds[next] != PLAN_NONE) begin
+            entry_kinds.push_back(plan_kinds[next]);
+            entry_arrivals.push_back(cycle + 4);
+            used = 1'b1;
+          end
+          next++;
+          closing = next == plan_sizes.size();
+        end
+      end
+
+      // sequencer
+      shift = 1'b0;
+      popped = -1;
+      if (capture_pop >= 0) begin
+        if (cycle == capture_pop) begin
+          popped = PLAN_CAPTURE;
+          pattern_open = 1'b0;
+          pending = 1'b1;
+          count = 0;
+          capture_pop = -1;
+        end
+      end else if (entry_kinds.size() > 0 && entry_arrivals[0] <= cycle) begin
+        case (entry_kinds[0])
+          PLAN_START: begin
+            if (pattern_open) mismatch("schedule asked for a pattern closed by a pattern start");
+            pattern_open = 1'b1;
+            count = 0;
+            popped = PLAN_START;
+          end
+          PLAN_MASK: popped = PLAN_MASK;
+          PLAN_SLICE: begin
+            if (since >= cadence) begin
+              shift = 1'b1;
+              popped = PLAN_SLICE;
+            end
+          end
+          PLAN_CAPTURE: begin
+            if (count != build_length) begin
+              mismatch("schedule asked for a short or long pattern");
+              return;
+            end
+            plan_begins.push_back(cycle);
+            capture_pop = cycle + window;
+          end
+          default: begin
+            if (pattern_open) mismatch("schedule asked for a pattern left open at the end");
+            if (pending && plan_flush) begin
+              if (since >= cadence) begin
+                shift = 1'b1;
+                flush_left--;
+                if (flush_left == 0) popped = PLAN_END;
+              end
+            end else begin
+              popped = PLAN_END;
+            end
+          end
+        endcase
+      end
+      if (popped >= 0) begin
+        entry_kinds.pop_front();
+        entry_arrivals.pop_front();
+      end
+      if (shift) begin
+        plan_shifts.push_back(cycle + 1);
+        if (pending) plan_words.push_back(cycle + 4);
+        count++;
+      end
+      if (popped == PLAN_END) begin
+        pending = 1'b0;
+        idle = 1'b1;
+      end
+
+      // end of cycle
+      credits = credits - int'(used) + int'(credit_return);
+      credit_return = popped >= 0 && popped != PLAN_END;
+      since = shift ? 1 : (since < 8 ? since + 1 : 8);
+      if (sample) begin
+        occupancy += channels;
+        remaining -= channels;
+      end
+      occupancy -= consumed;
+      if (cycle > 1_000_000) begin
+        mismatch("schedule prediction does not finish");
+        return;
+      end
+    end
+  endfunction
+
+  // Compares cycle lists of the pins with the schedule.
+  function automatic void check_cycles(input string where, input string what, input int expected[$],
+                                       input int seen[$]);
+    if (seen.size() != expected.size()) begin
+      mismatch($sformatf("%s: %0d cycles of %s expected, %0d seen", where, expected.size(), what,
+                         seen.size()));
+    end
+    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+      if (seen[i] != expected[i]) begin
+        mismatch($sformatf("%s: %s %0d in cycle %0d, expected %0d", where, what, i, seen[i],
+                           expected[i]));
+      end
+    end
+  endfunction
+
+  function automatic string cycle_list(input int cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[i]) begin
+      if (i > 0) text = {text, " "};
+      text = {text, $sformatf("%0d", cycles[i])};
+    end
+    return text;
+  endfunction
+
+  // Pins of the stream that opens in cycle 0, watched from the middle of
+  // each cycle until schedule_watch is cleared.
+  bit schedule_watch;
+  int seen_shifts[$];
+  int seen_words[$];
+  int seen_requests[$];  // cycles in which occ_capture_req rises
+
+  task automatic watch_schedule();
+    int cycle;
+    bit previous;
+    seen_shifts.delete();
+    seen_words.delete();
+    seen_requests.delete();
+    previous = occ_capture_req === 1'b1;
+    for (cycle = 0; schedule_watch; cycle++) begin
+      @(negedge clk);
+      if (chain_shift_en === 1'b1) seen_shifts.push_back(cycle);
+      if (tst_out_valid === 1'b1) seen_words.push_back(cycle);
+      if (occ_capture_req === 1'b1 && !previous) seen_requests.push_back(cycle);
+      previous = occ_capture_req === 1'b1;
+      @(posedge clk);
+    end
+  endtask
 
   // REGISTERS
   task automatic test_registers();
@@ -779,6 +1016,7 @@
     push_field(32'(kind), 2);
     if (kind == 1) push_field(32'(value), 8);
     else if (kind == 2) push_field(32'(value), M);
+    plan_item(kind == 1 ? 17 : (kind == 2 ? 9 + M : 9), kind == 3 ? PLAN_NONE : PLAN_MASK);
   endfunction
 
   // Mask kind 1 selects a dictionary entry, kind 2 observes one chain.
@@ -2322,13 +2560,12 @@
   endtask
 
   // CAPTURE EDGE SWEEP
-  // A run without reset gives the cycle a in which the capture begins, one
-  // cycle before occ_capture_req rises. The pin is then placed so that a falls
-  // from three cycles before to three cycles after the last cycle before the
-  // reset, at cadences 1, 2, 4 and 8 and with a fast and a slow controller.
-  int edge_shifts[$];
-  int edge_request;
-
+  // The schedule of the stream gives the cycle a in which the capture begins,
+  // one cycle before occ_capture_req rises. A run without reset at each
+  // latency must follow it on every shift, request and word. The pin is then
+  // placed so that a falls from three cycles before to three cycles after the
+  // last cycle before the reset, at cadences 1, 2, 4 and 8 and with a fast and
+  // a slow controller.
   task automatic edge_stream(input int first_hit);
     stream_mode(NCH, 4, 8, 1'b0);
     cw_pattern_start();
@@ -2344,8 +2581,12 @@
     int pin;
     int captures;
     int first_request;
-    int seen_shifts[$];
-    int kept;
+    int cut_seen[$];
+    int load_shifts[$];
+    int kept_shifts[$];
+    int full_shifts[$];
+    int full_words[$];
+    int requests[$];
     word_t cut_shifts[$];
     logic [31:0] status;
     bit error;
@@ -2368,54 +2609,64 @@
       base = $sformatf("cadence %0d", cadences[c]);
       reg_write(REG_MODE1, mode1_value(16, 8, 256, cadences[c], 1'b0));
 
-      // schedule without reset
-      u_occ.latency = 0;
+      // specified schedule
       edge_stream(0);
-      edge_shifts.delete();
-      edge_request = -1;
-      @(posedge clk);
-      send_stream(16, 1'b1);
-      for (int cycle = 0; cycle < 400 && edge_request < 0; cycle++) begin
-        @(negedge clk);
-        if (chain_shift_en === 1'b1) edge_shifts.push_back(cycle);
-        if (occ_capture_req === 1'b1) edge_request = cycle;
-        @(posedge clk);
-      end
-      u_tester.abandon(1'b0);
-      wait_quiet({base, ", run without reset"});
-      if (edge_request < 0 || edge_shifts.size() != 4) begin
-        mismatch($sformatf("%s: run without reset made %0d shifts before the request, request in cycle %0d",
-                           base, edge_shifts.size(), edge_request));
+      predict_schedule(16, cadences[c], 64);
+      if (plan_begins.size() != 1 || plan_shifts.size() != 8 || plan_words.size() != 4) begin
+        mismatch($sformatf("%s: schedule has %0d captures, %0d shifts and %0d words", base,
+                           plan_begins.size(), plan_shifts.size(), plan_words.size()));
         continue;
       end
-      check_value({base, ": cycles from the last load shift to occ_capture_req"}, 1,
-                  64'(edge_request - edge_shifts[3]));
-      for (int k = 1; k < 4; k++) begin
-        if (edge_shifts[k] - edge_shifts[k-1] < cadences[c]) begin
-          mismatch($sformatf("%s: shifts %0d and %0d are %0d cycles apart", base, k - 1, k,
-                             edge_shifts[k] - edge_shifts[k-1]));
-        end
-      end
-      begin_cycle = edge_request - 1;
-      $display("INFO %s: %s, shifts in cycles %0d %0d %0d %0d, capture begins in cycle %0d",
-               test_name, base, edge_shifts[0], edge_shifts[1], edge_shifts[2], edge_shifts[3],
-               begin_cycle);
+      begin_cycle = plan_begins[0];
+      full_shifts = plan_shifts;
+      full_words = plan_words;
+      load_shifts = plan_shifts[0:3];
+      $display("INFO %s: %s, shifts in cycles %s, capture begins in cycle %0d, words in cycles %s",
+               test_name, base, cycle_list(full_shifts), begin_cycle, cycle_list(full_words));
 
       foreach (latencies[l]) begin
+        string plain;
+        plain = $sformatf("%s, latency %0d, run without reset", base, latencies[l]);
+        u_occ.latency = latencies[l];
+
+        // run without reset
+        shift_log.delete();
+        u_tester.words.delete();
+        expected_shifts.delete();
+        expected_words.delete();
+        edge_stream(l + 1);
+        @(posedge clk);
+        send_stream(16, 1'b0);
+        schedule_watch = 1'b1;
+        fork
+          watch_schedule();
+        join_none
+        repeat (full_words[3] + 8) @(posedge clk);
+        schedule_watch = 1'b0;
+        wait_quiet(plain);
+        check_cycles(plain, "shift", full_shifts, seen_shifts);
+        check_cycles(plain, "output word", full_words, seen_words);
+        requests.delete();
+        requests.push_back(begin_cycle + 1);
+        check_cycles(plain, "rise of occ_capture_req", requests, seen_requests);
+        predict_unload(u_chains.pattern - 1, 0, 1'b0);
+        check_shifts(plain);
+        check_words(plain);
+        expect_reg({plain, ": ERR"}, REG_ERR, 32'h7F, 32'h0);
+
         for (int late = -3; late <= 3; late++) begin
           string where;
           where = $sformatf("%s, latency %0d, capture at t%s", base, latencies[l],
                             after_t(late + 2));
           pin = begin_cycle - 2 - late;
           captures = u_occ.captures;
-          u_occ.latency = latencies[l];
 
           // stream cut by the codec reset
           shift_log.delete();
           expected_shifts.delete();
           edge_stream(late + 4);
           cut_shifts = expected_shifts;
-          seen_shifts.delete();
+          cut_seen.delete();
           first_request = -1;
           @(posedge clk);
           send_stream(16, 1'b1);
@@ -2423,7 +2674,7 @@
             @(negedge clk);
             if (cycle == pin) rst_n <= 1'b0;
             if (cycle == pin + 3) u_tester.abandon(1'b0);
-            if (chain_shift_en === 1'b1) seen_shifts.push_back(cycle);
+            if (chain_shift_en === 1'b1) cut_seen.push_back(cycle);
             if (occ_capture_req === 1'b1 && first_request < 0) first_request = cycle;
             @(posedge clk);
           end
@@ -2431,18 +2682,15 @@
                       late <= 0 ? 64'(begin_cycle + 1) : 64'hFFFF_FFFF_FFFF_FFFF,
                       64'(first_request));
           expected_shifts.delete();
-          kept = 0;
-          foreach (edge_shifts[k]) begin
-            if (edge_shifts[k] <= pin + 2) begin
+          kept_shifts.delete();
+          foreach (load_shifts[k]) begin
+            if (load_shifts[k] <= pin + 2) begin
               expected_shifts.push_back(cut_shifts[k]);
-              kept++;
+              kept_shifts.push_back(load_shifts[k]);
             end
           end
           check_shifts({where, ", stream cut by the reset"});
-          for (int k = 0; k < seen_shifts.size() && k < kept; k++) begin
-            check_value($sformatf("%s: cycle of load shift %0d", where, k), 64'(edge_shifts[k]),
-                        64'(seen_shifts[k]));
-          end
+          check_cycles(where, "load shift", kept_shifts, cut_seen);
           while (u_tester.sending) @(posedge clk);
 
           // the next stream opens as the reset ends
