@@ -269,14 +269,30 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
        request checked on every cycle up to t + 12 and a normal stream after
        it
      - no
+   * - ``overflow_apb_reset_sweep``
+     - a dropped syndrome pushed in every cycle from t − 4 to t + 4 and from
+       u − 3 to u + 6 of a register reset, with the log and the queue full.
+       ``OVERFLOW`` is read on six cycles around the two edges, the drop is
+       counted from u + 2, the records kept through the reset follow the
+       fill stream in order, ``ERR`` is cleared and the stream keeps its
+       schedule
+     - no
 
-The sweeps take the reset cycle t from the pins. The capture sweep places
-its pins from the schedule of the stream, which the testbench computes from
-the stream and the mode by the sampling, decode, credit and sequencer rules
-of the interface (``predict_schedule``), never from a run of the design. It
-gives the cycles of every shift, capture request and output word for a
-stream that opens in cycle 0, and agrees with the model on the sweep's
-streams at both builds.
+The sweeps take the reset cycle t, and u for a release, from the pins. The
+capture and overflow sweeps place their pins from the schedule of the
+stream, which the testbench computes from the stream and the mode by the
+sampling, decode, credit and sequencer rules of the interface
+(``predict_schedule``), never from a run of the design. It gives the cycles
+of every shift, capture request and output word for a stream that opens in
+cycle 0, and agrees with the model on the streams of both sweeps at both
+builds.
+
+The overflow sweep fills the log and the syndrome queue first, with one
+failing word per eight clocks so that none is dropped before the log is
+full, and the probe stream then has one failing word. A probe pushed after
+u + 3 can be dropped or logged, because the interface gives no cycle in
+which the decoder takes its first syndrome after the reset, so there the
+sweep checks only that the record and the count add up to one.
 
 Cover points
 ------------

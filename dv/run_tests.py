@@ -47,6 +47,7 @@ DIRECTED = (
     "capture_edge_sweep",
     "mode_apb_reset_sweep",
     "handshake_reset_sweep",
+    "overflow_apb_reset_sweep",
 )
 
 # The controller's and the memory BIST's scripts build two testbenches each and

@@ -2916,6 +2916,260 @@
     if (occ_capture_req !== 1'b0 || occ_capture_ack !== 1'b0) mismatch("handshake left open");
   endtask
 
+  // OVERFLOW SWEEP ACROSS A REGISTER RESET
+  // A fill stream sets the order error and leaves the log full, the decoder
+  // holding a record and the syndrome queue full, and nothing leaves the
+  // queue until the register reset is over. A probe stream then carries one
+  // failing word, pushed in cycle p of its schedule. The pin falls so that p
+  // runs from t - 4 to t + 4, or rises so that p runs from u - 3 to u + 6,
+  // where t and u are the cycles that first sample the pin low and high.
+  // Up to u + 3 the push is dropped, and it is counted from u + 2. Later it
+  // can be logged or dropped, so only the sum of the two is checked there,
+  // because the interface gives no cycle in which the decoder takes its first
+  // syndrome after the reset.
+  localparam int FILL_LENGTH = 120;
+  localparam int PROBE_LENGTH = 4;
+  localparam int PROBE_CYCLE = 2;
+  localparam int PROBE_WINDOW = 32;
+  localparam int PULSE = 12;  // cycles from the fall of presetn to its rise
+
+  logic [31:0] timed_data[int];  // by the cycle of the access phase
+  bit timed_error[int];
+
+  // Back-to-back reads from the start of cycle 0, the first access phase in
+  // cycle first.
+  task automatic timed_reads(input int first, input logic [11:0] addresses[4]);
+    repeat (first - 1) @(posedge clk);
+    foreach (addresses[i]) begin
+      logic [31:0] data;
+      bit error;
+      u_apb.read(addresses[i], data, error);
+      timed_data[first+2*i] = data;
+      timed_error[first+2*i] = error;
+    end
+  endtask
+
+  function automatic void check_timed(input string where, input string name, input int cycle,
+                                      input bit error, input logic [31:0] expected);
+    if (!timed_error.exists(cycle)) begin
+      mismatch($sformatf("%s: no %s read in cycle %0d", where, name, cycle));
+    end else if (timed_error[cycle] !== error || timed_data[cycle] !== expected) begin
+      mismatch($sformatf("%s: %s read in cycle %0d gave 0x%08h PSLVERR %b, expected 0x%08h PSLVERR %b",
+                         where, name, cycle, timed_data[cycle], timed_error[cycle], expected, error));
+    end
+  endfunction
+
+  // Waits until the stream is closed and the sequencer idle, with the
+  // diagnosis decoder left as it is.
+  task automatic wait_stream_done(input string where);
+    logic [31:0] status;
+    int polls;
+    wait_sent();
+    polls = 0;
+    do begin
+      repeat (4) @(posedge clk);
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while ((status[0] || status[5:4] != 2'd0) && polls < 20000);
+    if (polls >= 20000) mismatch($sformatf("%s: stream never ended, STATUS 0x%08h", where, status));
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic test_overflow_apb_reset_sweep();
+    logic [63:0] fill_records[$];
+    logic [63:0] probe_record;
+    logic [OUTW-1:0] probe_difference;
+    logic [31:0] data;
+    word_t slices[$];
+    int probe;
+    int fall;
+    int rise;
+    int last;
+    int fill_overflow;
+    int held;
+    int counted;
+    int final_overflow;
+    bit probe_logged;
+
+    reset_all();
+    u_occ.latency = 0;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    stream_mode(NCH, 4, 8, 1'b0);
+    fill_dictionary(4);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    for (int edge_index = 0; edge_index < 2; edge_index++) begin
+      for (int offset = (edge_index == 0 ? -4 : -3); offset <= (edge_index == 0 ? 4 : 6);
+           offset++) begin
+        string where;
+        where = $sformatf("p at %0s%s", edge_index == 0 ? "t" : "u", after_t(offset));
+        reg_write(REG_CTRL, 32'h7);
+
+        // fill at cadence 8, no faster than the decoder
+        reg_write(REG_MODE0, mode0_value(NCH, FILL_LENGTH));
+        reg_write(REG_MODE1, mode1_value(16, 8, 256, 8, 1'b1));
+        reg_write(REG_MODE2, 32'd64);
+        shift_log.delete();
+        u_tester.words.delete();
+        expected_shifts.delete();
+        expected_words.delete();
+        expected_records.delete();
+        flush_words.delete();
+        stream_mode(NCH, FILL_LENGTH, 8, 1'b1);
+        cw_reserved();
+        cw_pattern_start();
+        for (int k = 0; k < FILL_LENGTH; k++) cw_hit(k % 4);
+        cw_capture();
+        cw_end(1'b1);
+        send_stream(16, 1'b0);
+        wait_stream_done({where, ", fill stream"});
+        predict_unload(u_chains.pattern - 1, 0, 1'b1);
+        check_shifts({where, ", fill stream"});
+        check_words({where, ", fill stream"});
+        fill_records = expected_records;
+        if (fill_records.size() < 100) begin
+          mismatch($sformatf("%s: only %0d failing words in the fill stream", where,
+                             fill_records.size()));
+          continue;
+        end
+        expect_reg({where, ": ERR after the fill"}, REG_ERR, 32'h7F, ERR_ORDER);
+        expect_reg({where, ": LOG_STATUS after the fill"}, REG_LOG_STATUS, 32'h17F, 32'h140);
+        expect_reg({where, ": LOG_PEEK0 after the fill"}, REG_LOG_PEEK0, HEAD0_MASK,
+                   fill_records[0][63:32]);
+        expect_reg({where, ": LOG_PEEK1 after the fill"}, REG_LOG_PEEK1, HEAD1_MASK,
+                   fill_records[0][31:0]);
+        reg_read(REG_OVERFLOW, data);
+        fill_overflow = int'(data);
+        if (fill_overflow == 0) mismatch({where, ": no drop counted in the fill stream"});
+        reg_write(REG_CTRL, 32'h2);
+        expect_reg({where, ": OVERFLOW after its clear"}, REG_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+
+        // probe stream, one failing word
+        reg_write(REG_MODE0, mode0_value(NCH, PROBE_LENGTH));
+        reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b1));
+        reg_write(REG_MODE2, 32'(PROBE_WINDOW));
+        shift_log.delete();
+        u_tester.words.delete();
+        expected_shifts.delete();
+        expected_words.delete();
+        expected_records.delete();
+        slices.delete();
+        stream_mode(NCH, PROBE_LENGTH, 8, 1'b1);
+        cw_pattern_start();
+        for (int k = 0; k < PROBE_LENGTH; k++) begin
+          cw_hit((k + offset + 4) % 4);
+          slices.push_back(dictionary[(k+offset+4)%4]);
+        end
+        cw_capture();
+        flush_words.delete();
+        predict_flush(slices, active_mask(NCH));
+        probe_difference = compact(one_chain($urandom_range(NCH - 1, 0)));
+        flush_words[PROBE_CYCLE] ^= probe_difference;
+        probe_record = fail_record(probe_difference, NCH, 1, PROBE_CYCLE);
+        cw_end(1'b1);
+        predict_schedule(16, 1, PROBE_WINDOW);
+        if (plan_words.size() != PROBE_LENGTH || plan_begins.size() != 1) begin
+          mismatch($sformatf("%s: probe schedule has %0d words and %0d captures", where,
+                             plan_words.size(), plan_begins.size()));
+          continue;
+        end
+        probe = plan_words[PROBE_CYCLE];
+        if (edge_index == 0 && offset == -4) begin
+          $display("INFO %s: probe shifts in cycles %s, capture begins in cycle %0d, words in cycles %s",
+                   test_name, cycle_list(plan_shifts), plan_begins[0], cycle_list(plan_words));
+        end
+        if (edge_index == 0) begin
+          fall = probe - offset;
+          rise = fall + PULSE;
+        end else begin
+          rise = probe - offset;
+          fall = rise - PULSE;
+        end
+        last = plan_words[PROBE_LENGTH-1] > rise + 8 ? plan_words[PROBE_LENGTH-1] + 8 : rise + 16;
+        timed_data.delete();
+        timed_error.delete();
+
+        // pins from the stream's open cycle
+        @(posedge clk);
+        send_stream(16, 1'b0);
+        schedule_watch = 1'b1;
+        fork
+          watch_schedule();
+          timed_reads(fall - 4, '{REG_ERR, REG_OVERFLOW, REG_OVERFLOW, REG_OVERFLOW});
+          timed_reads(rise + 1, '{REG_OVERFLOW, REG_OVERFLOW, REG_OVERFLOW, REG_ERR});
+        join_none
+        for (int cycle = 0; cycle <= last; cycle++) begin
+          @(negedge clk);
+          if (cycle == fall) presetn <= 1'b0;
+          if (cycle == rise) presetn <= 1'b1;
+          @(posedge clk);
+        end
+        schedule_watch = 1'b0;
+        wait_quiet({where, ", probe stream"});
+
+        // probe stream as scheduled
+        check_cycles(where, "shift", plan_shifts, seen_shifts);
+        check_cycles(where, "output word", plan_words, seen_words);
+        plan_begins[0] += 1;
+        check_cycles(where, "rise of occ_capture_req", plan_begins, seen_requests);
+        predict_unload(u_chains.pattern - 1, 1, 1'b0);
+        check_shifts({where, ", probe stream"});
+        check_words({where, ", probe stream"});
+
+        // OVERFLOW around the edges
+        check_timed(where, "ERR", fall - 4, 1'b0, ERR_ORDER);
+        check_timed(where, "OVERFLOW", fall - 2, 1'b0, 32'(probe <= fall - 4));
+        check_timed(where, "OVERFLOW", fall, 1'b0, 32'(probe <= fall - 2));
+        check_timed(where, "OVERFLOW", fall + 2, 1'b0, 32'(probe <= fall));
+        check_timed(where, "OVERFLOW", rise + 1, 1'b1, 32'h0);
+        check_timed(where, "OVERFLOW", rise + 3, 1'b0, 32'h0);
+        check_timed(where, "OVERFLOW", rise + 5, 1'b0, 32'(probe >= rise + 2 && probe <= rise + 3));
+        check_timed(where, "ERR", rise + 7, 1'b0, 32'h0);
+
+        // records and count after the stream
+        collect_records();
+        reg_read(REG_OVERFLOW, data);
+        final_overflow = int'(data);
+        probe_logged = records_read.size() > 0 && records_read[$] === probe_record;
+        held = records_read.size() - int'(probe_logged);
+        counted = probe >= rise + 2 ? 1 : 0;
+        if (probe <= rise + 3) begin
+          check_value({where, ": OVERFLOW after the probe stream"}, 64'(counted),
+                      64'(final_overflow));
+          if (probe_logged) mismatch({where, ": the dropped probe word was logged"});
+        end else begin
+          check_value({where, ": probe records plus OVERFLOW"}, 1,
+                      64'(probe_logged) + 64'(final_overflow));
+          $display("INFO %s: %0s, probe word pushed in cycle u+%0d %0s", test_name, where,
+                   probe - rise, probe_logged ? "logged" : "dropped and counted");
+        end
+        check_value({where, ": fill records kept through the reset plus drops plus 64"},
+                    64'(fill_records.size()), 64'(held) + 64'(fill_overflow) + 64);
+        if (held < 33) begin
+          mismatch($sformatf("%s: %0d fill records after the reset, expected the held one and a full queue",
+                             where, held));
+        end
+        for (int i = 0; i < held; i++) begin
+          if (64 + i >= fill_records.size() || records_read[i] !== fill_records[64+i]) begin
+            mismatch($sformatf("%s: record %0d after the reset {0x%08h, 0x%08h} is not fill record %0d",
+                               where, i, records_read[i][63:32], records_read[i][31:0], 64 + i));
+            break;
+          end
+        end
+        $display("INFO %s: %0s, %0d failing fill words, %0d dropped, %0d kept through the reset",
+                 test_name, where, fill_records.size(), fill_overflow, held);
+        expect_reg({where, ": ERR after the probe stream"}, REG_ERR, 32'h7F, 32'h0);
+        expect_reg({where, ": STATUS pattern count"}, REG_STATUS, 32'hFFFF_F000, 32'd2 << 12);
+        expect_reg({where, ": LOG_STATUS after the reads"}, REG_LOG_STATUS, 32'h17F, 32'h0);
+      end
+    end
+  endtask
+
   task automatic run_directed(input string name);
     if (name == "registers") test_registers();
     else if (name == "interrupt") test_interrupt();
@@ -2942,5 +3196,6 @@
     else if (name == "capture_edge_sweep") test_capture_edge_sweep();
     else if (name == "mode_apb_reset_sweep") test_mode_apb_reset_sweep();
     else if (name == "handshake_reset_sweep") test_handshake_reset_sweep();
+    else if (name == "overflow_apb_reset_sweep") test_overflow_apb_reset_sweep();
     else mismatch($sformatf("unknown test %s", name));
   endtask

@@ -364,10 +364,15 @@ The codec:
   before a codec reset may be kept or lost, as the specification allows. The
   current RTL loses both, and `dict_write_reset` and `dict_write_reset_sweep`
   accept either whole word there.
-- The capture sweep takes the cycle in which each capture begins from a run
-  of the design without a reset, checked against the specification's shift
-  and request rules, not from the model. The `OVERFLOW` boundary of a
-  register reset is tested at one point and not swept.
+- The capture and overflow sweeps place their resets from the schedule that
+  the testbench computes from the stream and the mode by the specification's
+  rules, and compare every shift, request and word cycle with it. That
+  schedule was checked against the model's on the streams of both sweeps
+  once, not in CI. The overflow sweep moves a dropped syndrome over both
+  edges of a register reset. For a push more than three cycles after the
+  cycle that first samples `presetn` high it checks only that the record and
+  the count add up to one, because the specification gives no cycle in which
+  the decoder takes its first syndrome after the reset.
 - The gate-level vector run uses zero delays, two-state simulation and our own
   models of the two ASAP7 flop cells, because Verilator orders the PDK's flop
   primitives so that a new value passes two flops on one edge. The start from
