@@ -459,9 +459,11 @@ def unit_tests(script, args):
     if args.coverage:
         env = dict(os.environ, BUILD=os.path.join(COVERAGE, "unit_" + unit),
                    COVERAGE_DATA=os.path.join(COVERAGE, "data"))
-    # The memory BIST's suite ends last, so it takes half the jobs for its simulations.
+    # The memory BIST's suite ends last, so it takes half the jobs for its
+    # simulations, and every job once the rest of the run has ended.
     if unit == "mbist" and "MBIST_JOBS" not in os.environ:
-        env = dict(env or os.environ, MBIST_JOBS=str(max(2, args.jobs // 2)))
+        env = dict(env or os.environ, MBIST_JOBS=str(max(2, args.jobs // 2)),
+                   MBIST_JOBS_FILE=mbist_jobs_file())
     timeout = args.timeout * UNIT_TIMEOUT_SCALE.get(unit, 1)
     code, seconds = run(["bash", script], log, timeout, env)
     results = []
@@ -479,6 +481,16 @@ def unit_tests(script, args):
     if args.coverage and not glob.glob(os.path.join(COVERAGE, "data", "unit_%s_*.dat" % unit)):
         results.append(Result("unit_" + unit, False, "no coverage data, see %s" % log, seconds))
     return results
+
+
+# dv/mbist/run.sh reads its job limit from this file before each simulation.
+def mbist_jobs_file():
+    return os.path.join(BUILD, "mbist_jobs.txt")
+
+
+def set_mbist_jobs(count):
+    with open(mbist_jobs_file(), "w") as handle:
+        handle.write("%d\n" % count)
 
 
 def model_tests(args):
@@ -630,14 +642,22 @@ def main():
     binaries = {}
     results = {}
     stopped = False
+    mbist = [script for script in units if unit_name(script) == "mbist"]
+    widen_mbist = bool(mbist) and "MBIST_JOBS" not in os.environ
+    if widen_mbist:
+        set_mbist_jobs(max(2, args.jobs // 2))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = {}
         for m in needed:
             jobs[pool.submit(build, m, max(1, args.jobs // len(needed)), args.coverage)] = ("build", m)
+        # The memory BIST's suite ends last, so it starts with the builds.
+        for script in mbist:
+            jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
         for number, batch in enumerate(batches(pending, args.jobs)):
             jobs[pool.submit(generate, batch, number, args.timeout)] = ("vectors", number)
         for script in units:
-            jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
+            if script not in mbist:
+                jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
         if run_model:
             jobs[pool.submit(model_tests, args)] = ("model", None)
         waiting = [tests[index] for index in order]
@@ -680,6 +700,10 @@ def main():
                 else:
                     future = pool.submit(directed_test, item[0], item[1], item[2], binaries, args)
                 jobs[future] = (kind, name)
+            if widen_mbist and not waiting and all(
+                    jobs[future] == ("unit", mbist[0]) for future in jobs):
+                set_mbist_jobs(max(2, args.jobs))
+                widen_mbist = False
 
     # RESULT TABLE
     ordered = [results[(kind, name)] for kind, name, _ in tests if (kind, name) in results]

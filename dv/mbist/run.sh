@@ -12,6 +12,18 @@ jobs_max=${MBIST_JOBS:-2}
 builds=${MBIST_BUILDS:-full reduced}
 patterns=("$@")
 
+# JOB LIMIT
+# run_tests.py names a file in MBIST_JOBS_FILE and raises the limit in it once
+# its other work has ended, so the limit is read again before each simulation.
+job_limit() {
+  local limit
+  [ -n "${MBIST_JOBS_FILE:-}" ] || return 0
+  limit=$(cat "$MBIST_JOBS_FILE" 2>/dev/null)
+  if [[ $limit =~ ^[1-9][0-9]*$ ]]; then
+    jobs_max=$limit
+  fi
+}
+
 # SELECTION
 # Arguments are substrings of test names. With none, every test runs.
 wanted() {
@@ -186,12 +198,25 @@ generate_cases() {
     return 0
   fi
   rm -f "$build/gen.stamp"
-  rm -rf "$cases_dir"
+  rm -rf "$cases_dir" "$build/gen"
   mkdir -p "$cases_dir"
   if [ -n "${GD_REUSE_ROOT:-}" ] && [ "$(cat "$reuse/gen.stamp" 2>/dev/null)" = "$stamp" ]; then
     cp -a "$reuse/cases/." "$cases_dir"/ && cp -p "$reuse/gen.log" "$build/gen.log" && return 0
   fi
-  (cd "$root" && python3 dv/model/mb_gen.py "$@" -o "$cases_dir") >"$build/gen.log" 2>&1 || return
+
+  # The model writes up to the job limit of cases at a time, one process and
+  # log each, because it is the longest step before the first test. gen.log
+  # joins the logs in case order.
+  mkdir -p "$build/gen"
+  job_limit
+  printf '%s\0' "$@" | (cd "$root" && xargs -0 -n 1 -P "$jobs_max" sh -c \
+    'python3 dv/model/mb_gen.py "$3" -o "$1" >"$2/${3##*/}.log" 2>&1' model "$cases_dir" "$build/gen")
+  local code=$? file
+  for file in "$@"; do
+    cat "$build/gen/${file##*/}.log"
+  done >"$build/gen.log" 2>/dev/null
+  rm -rf "$build/gen"
+  [ $code -eq 0 ] || return 1
   echo "$stamp" >"$build/gen.stamp"
 }
 
@@ -218,16 +243,21 @@ for size in $builds; do
   fi
 done
 
-# Prints one line per case: name, test.
-case_list=$(python3 - "${case_files[@]}" <<'PYTHON'
+# Prints one line per case: name, test and length in cycles.
+case_list=$(python3 - "$cases_dir" "${case_files[@]}" <<'PYTHON'
 import json, os, sys
-for path in sys.argv[1:]:
+for path in sys.argv[2:]:
     name = os.path.basename(path)[:-len(".json")]
     try:
+        with open(os.path.join(sys.argv[1], name, "case.hex")) as handle:
+            cycles = int(handle.read().split()[6], 16)
+    except (OSError, ValueError, IndexError):
+        cycles = 0
+    try:
         with open(path) as handle:
-            print(name, json.load(handle).get("directed", "case"))
+            print(name, json.load(handle).get("directed", "case"), cycles)
     except (OSError, ValueError):
-        print(name, "unreadable")
+        print(name, "unreadable", cycles)
 PYTHON
 )
 
@@ -262,8 +292,10 @@ simulate() {
 }
 
 throttle() {
+  job_limit
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
+    job_limit
   done
 }
 
@@ -290,7 +322,13 @@ for size in $builds; do
   done
 done
 
-while read -r case_name test; do
+# The cases start the longest first, and their results are listed in file
+# order. With GD_FAIL_FAST=1 they start in file order, so that a run stops at
+# the same failure.
+start_list=$case_list
+[ "${GD_FAIL_FAST:-}" = 1 ] || start_list=$(sort -s -k3,3nr <<<"$case_list")
+declare -A started
+while read -r case_name test _; do
   [ -n "$case_name" ] || continue
   name="mbist_$case_name"
   wanted "$name" || continue
@@ -308,7 +346,7 @@ while read -r case_name test; do
   if [ $stopped = 1 ] || stop_here; then
     break
   fi
-  order+=("$name")
+  started[$name]=1
   reason=$(grep -E "^$case_name: FAIL" "$build/gen.log" | head -1)
   if [ "$test" = unreadable ]; then
     echo "FAIL $name: case file unreadable" >"$build/logs/$name.result"
@@ -323,8 +361,13 @@ while read -r case_name test; do
     throttle
     simulate "$name" "$size" "$test" "$folder" &
   fi
-done <<<"$case_list"
+done <<<"$start_list"
 wait
+while read -r case_name _; do
+  if [ -n "${started[mbist_$case_name]:-}" ]; then
+    order+=("mbist_$case_name")
+  fi
+done <<<"$case_list"
 
 status=0
 for name in "${order[@]}"; do
