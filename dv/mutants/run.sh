@@ -45,6 +45,13 @@ fi
 copy="$root/build/mutants/$id"
 start=$(date +%s)
 
+# run_all.sh starts the rows of a test once this file marks the end of its
+# unmutated run, whatever the outcome.
+if [ $clean -eq 1 ]; then
+  rm -f "$copy.ended"
+  trap 'touch "$copy.ended"' EXIT
+fi
+
 # A mutant's copy is pruned once its result is written. The unmutated copies
 # are pruned by run_all.sh after the last row, because the mutants reuse them.
 # A step that ran out of disk fails the row with the free space, because it

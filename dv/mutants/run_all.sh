@@ -69,28 +69,53 @@ done
 export MUTANT_SOURCE="$out/gold"
 export MUTANT_TABLE="$out/gold/dv/mutants/table.csv"
 table="$MUTANT_TABLE"
-tests=$(python3 -c 'import csv,sys; print(len(set(r["test"] for r in csv.DictReader(open(sys.argv[1])))))' "$table")
 
 # RUNS
-# Each test command first runs once on an unmutated copy, because a kill only
-# counts when the same test passes without the fault. The mutants then start
-# from those copies, the longest first. Rows expected to survive run their
-# whole test and most of them an equivalence proof, and the unit testbenches
-# build twice.
-start=$(date +%s)
-for ((number = 0; number < tests; number++)); do
-  echo "--clean clean_$number"
-done | xargs -P "$jobs" -L 1 bash "$here/run.sh"
-python3 - "$table" "${ids[@]}" <<'EOF' | xargs -P "$jobs" -L 1 bash "$here/run.sh"
+# Each test command of the chosen rows first runs once on an unmutated copy,
+# because a kill only counts when the same test passes without the fault, and
+# its mutants start from that copy. A row starts as soon as the unmutated run
+# of its test has ended, so the rows fill the jobs that the longer unmutated
+# runs leave free. Rows start the longest first by their time in seconds.csv,
+# and a row without one starts first.
+cleans=$(python3 - "$table" "${ids[@]}" <<'EOF'
 import csv, sys
 rows = {r["id"]: r for r in csv.DictReader(open(sys.argv[1]))}
-wanted = [i for i in sys.argv[2:] if i in rows]
-wanted.sort(key=lambda i: (rows[i]["status"] != "equivalent", rows[i]["status"] != "waived",
-                           not rows[i]["test"].startswith("bash"), int(i)))
-print("\n".join(wanted))
+commands = sorted(set(r["test"] for r in rows.values()))
+numbers = set(commands.index(rows[i]["test"]) for i in sys.argv[2:] if i in rows)
+print(" ".join("clean_%d" % number for number in sorted(numbers)))
 EOF
-for ((number = 0; number < tests; number++)); do
-  bash "$here/run.sh" --prune "clean_$number"
+)
+start=$(date +%s)
+for name in $cleans; do
+  rm -f "$out/$name.ended"
+done
+{
+  for name in $cleans; do
+    echo "--clean $name"
+  done
+  python3 - "$table" "$out/gold/dv/mutants/seconds.csv" "$out" "${ids[@]}" <<'EOF'
+import csv, os, sys, time
+table, times, out = sys.argv[1:4]
+rows = {r["id"]: r for r in csv.DictReader(open(table))}
+commands = sorted(set(r["test"] for r in rows.values()))
+try:
+    seconds = {r["id"]: float(r["seconds"]) for r in csv.DictReader(open(times))}
+except (OSError, ValueError, KeyError):
+    seconds = {}
+wanted = [i for i in sys.argv[4:] if i in rows]
+wanted.sort(key=lambda i: (-seconds.get(i, float("inf")), int(i)))
+while wanted:
+    for i in list(wanted):
+        clean = "clean_%d" % commands.index(rows[i]["test"])
+        if os.path.exists(os.path.join(out, clean + ".ended")):
+            print(i, flush=True)
+            wanted.remove(i)
+    if wanted:
+        time.sleep(2)
+EOF
+} | xargs -r -P "$jobs" -L 1 bash "$here/run.sh"
+for name in $cleans; do
+  bash "$here/run.sh" --prune "$name"
 done
 seconds=$(($(date +%s) - start))
 kill $sampler
@@ -99,12 +124,13 @@ echo "peak size of $out: $(cat "$out/peak.txt" 2>/dev/null) MB"
 echo "free space after the run: $(free_bytes) bytes"
 
 # RESULTS
-python3 - "$table" "$out" "$seconds" "$tests" "${ids[@]}" <<'EOF'
+python3 - "$table" "$out" "$seconds" "${ids[@]}" <<'EOF'
 import csv, os, sys
-table, out, seconds, tests = sys.argv[1:5]
-ids = sys.argv[5:]
+table, out, seconds = sys.argv[1:4]
+ids = sys.argv[4:]
 rows = {r["id"]: r for r in csv.DictReader(open(table))}
 commands = sorted(set(r["test"] for r in rows.values()))
+needed = set(rows[name]["test"] for name in ids if name in rows)
 
 
 def result(name):
@@ -120,6 +146,8 @@ def result(name):
 
 clean = {}
 for number, command in enumerate(commands):
+    if command not in needed:
+        continue
     outcome = result("clean_%d" % number)
     clean[command] = outcome[0] == "survived"
     if not clean[command]:
