@@ -545,10 +545,15 @@ controller starts from the objects and vectors of its test on the unmutated
 copy, so only the C++ that the fault changes is recompiled, and its test stops
 at the first failure. The memory BIST's scripts do the same, and also reuse
 the case files and the analyzer's fail streams when the model is unchanged.
-The memory BIST's two testbenches build side by side while the model writes
-the case files, and its suite, which ends last, gets half the jobs of ``make
-test``. The formal tasks run side by side, and ``.ci/run`` runs them beside
-the other targets.
+The memory BIST's suite ends last, so it starts beside the codec builds. Its
+two testbenches build side by side while the model writes the case files, one
+process a case. The suite gets half the jobs of ``make test``, and every job
+once the rest of ``make test`` has ended, and its cases start the longest
+first by their cycle count. In ``make mutants`` a row starts once the unmutated run
+of its test has ended, and the rows start the longest first by their time in
+``dv/mutants/seconds.csv``, which holds the seconds column of
+``build/mutants/results.csv`` from a full run. The formal tasks run side by
+side, and ``.ci/run`` runs them beside the other targets.
 
 .. list-table::
    :header-rows: 1
