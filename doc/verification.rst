@@ -580,12 +580,12 @@ test that fails for want of disk would otherwise count as a kill.
 CI run
 ------
 
-``make test`` runs the suite once, on the testbenches built with line and
-user coverage, and records the results with a digest of ``rtl/`` and ``dv/``
-in ``build/cov/run.json``. ``make coverage`` reports on that run and repeats
-the suite only when a source has changed, so the testbenches built without
-coverage are used only by the mutant runs and by hand. Each model process
-gets a batch of cases, because galois compiles its decoder once per process.
+``make test`` runs the suite once, on the testbenches built with line and user
+coverage, and records the results with a digest of ``rtl/`` and ``dv/`` in
+``build/cov/run.json``. ``make coverage`` reports on that run and repeats the
+suite only when a source has changed, so the testbenches built without
+coverage are used only by the mutant runs and by hand. Each model process gets
+a batch of cases, because galois compiles its decoder once per process.
 Verilator turns the testbench's initial block into one very large C++
 function, which is compiled without optimization, as are the controller
 testbench's largest generated files. Every mutant of the codec and the
@@ -597,11 +597,12 @@ The memory BIST's suite ends last, so it starts beside the codec builds. Its
 two testbenches build side by side while the model writes the case files, one
 process a case. The suite gets half the jobs of ``make test``, and every job
 once the rest of ``make test`` has ended, and its cases start the longest
-first by their cycle count. In ``make mutants`` a row starts once the unmutated run
-of its test has ended, and the rows start the longest first by their time in
-``dv/mutants/seconds.csv``, which holds the seconds column of
-``build/mutants/results.csv`` from a full run. The formal tasks run side by
-side, and ``.ci/run`` runs them beside the other targets.
+first by their cycle count. In ``make mutants`` a row starts once the
+unmutated run of its test has ended, and the rows start the longest first by
+their time in ``dv/mutants/seconds.csv``. Every run writes the times of its
+rows to ``build/mutants/seconds.csv``, and that file of a full run is copied
+over the committed one. The formal tasks run side by side, and ``.ci/run``
+runs them beside the other targets.
 
 .. list-table::
    :header-rows: 1

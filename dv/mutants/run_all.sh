@@ -87,7 +87,7 @@ EOF
 )
 start=$(date +%s)
 for name in $cleans; do
-  rm -f "$out/$name.ended"
+  rm -rf "$out/$name" "$out/$name.ended"
 done
 {
   for name in $cleans; do
@@ -104,10 +104,30 @@ except (OSError, ValueError, KeyError):
     seconds = {}
 wanted = [i for i in sys.argv[4:] if i in rows]
 wanted.sort(key=lambda i: (-seconds.get(i, float("inf")), int(i)))
+
+
+# A run killed before its exit trap leaves no end marker, so a started run
+# whose process is gone has ended too, and its rows then fail on its copy.
+def ended(clean):
+    if os.path.exists(os.path.join(out, clean + ".ended")):
+        return True
+    if not os.path.isdir(os.path.join(out, clean)):
+        return False
+    for entry in os.listdir("/proc"):
+        try:
+            with open("/proc/%s/cmdline" % entry, "rb") as handle:
+                words = handle.read().split(b"\0")
+        except OSError:
+            continue
+        if b"--clean" in words and clean.encode() in words:
+            return False
+    return True
+
+
 while wanted:
     for i in list(wanted):
         clean = "clean_%d" % commands.index(rows[i]["test"])
-        if os.path.exists(os.path.join(out, clean + ".ended")):
+        if ended(clean):
             print(i, flush=True)
             wanted.remove(i)
     if wanted:
@@ -201,6 +221,10 @@ with open(os.path.join(out, "results.csv"), "w", newline="") as handle:
     writer.writerow(["id", "file", "line", "unit", "result", "status", "proof", "seconds",
                      "verdict", "detail"])
     writer.writerows(records)
+with open(os.path.join(out, "seconds.csv"), "w", newline="") as handle:
+    writer = csv.writer(handle, lineterminator="\n")
+    writer.writerow(["id", "seconds"])
+    writer.writerows([record[0], record[7]] for record in records)
 print("all rows in %s s" % seconds)
 print("%d passed, %d failed" % (passed, failed))
 sys.exit(1 if failed else 0)
