@@ -832,7 +832,7 @@ The system test (``dv/lbist/system/``) puts ``gd_codec``, ``gd_lbist`` and
 ``gd_chain_mux`` on one set of chains and one clock controller, with the
 mux checker. Each of its eight tests runs a codec vector case, a controller
 run and the codec case again, each against its model, at M = 4 and M = 9, and
-three of them reset the controller in mid-run before the second codec case.
+four of them reset the controller in mid-run before the second codec case.
 The codec's and the controller's capture functions are the same, so one chain
 model serves both.
 
@@ -919,7 +919,8 @@ functional request.
      - ``mb1_poweron``, ``mb1_restart``, ``mb1_auto_late``,
        ``mb2_reset_raw``, ``mb2_reset_verify``, ``mb2_reset_pause``,
        ``mb3_extend``, ``mb3_fresh``, ``mb3_cut``, ``mb5_preset`` and the
-       model cases of the same names, and the cases ``mb6_*`` and ``mb7_*``
+       model cases of the same names (none for ``mb1_auto_late`` and
+       ``mb3_cut``), and the cases ``mb6_*`` and ``mb7_*``
        of the power-on flag: a register reset after, in, at the end of and
        before a power-on run, resets that meet or just miss each other, an
        abort in the drain of a run that a register reset aborted, a start cut
@@ -964,8 +965,9 @@ and in the testbench's cover module. With the codec's 48 and the controller's
    * - ``gd_mb_seq_chk.sv``
      - 10
      - a completed run, a commit, a verify pass through the staged set, a
-       pause of more than one cycle, an abort in a march element, a pause,
-       the drain and at the staging cycle, an abort that meets the run's end,
+       pause of more than one cycle, an abort in a march element, in a
+       pause, in the drain and in the staging cycle, an abort that meets the
+       run's end,
        and a second background
    * - ``gd_mb_regs_chk.sv``
      - 8
