@@ -730,15 +730,15 @@ CI run allows or needs the flow's PDK files.
 For this state of the design we ran ``make pnr PNR_RUNS=gd_mbist:4`` and
 ``make synth GD_TOP=gd_mbist``, and both passed. The synthesis gave the same
 cells, flops and slack as on the RTL before the power-on flag's reset change.
-We also ran the random cases of ``make mbist_seeds`` (seeds 1,000 to 1,199
-from the current generator and model), and all 200 passed. The ten-seed part
-of ``make mbist_seeds`` was last run before the 56 cases ``mb8_*``,
-``mb9_*`` and the newest ``r_*`` were added, so those cases have run on
-simulation seed 1 only. ``make gls`` was not run again, because no RTL module changed since it
-passed. The codec's ``make synth``, ``make crosscheck`` and layouts, and the
-controller's ``make synth``, ``make lbist_long`` and layout, were not run
-again either, because their RTL did not change, and their earlier results
-stand.
+We also ran the whole of ``make mbist_seeds`` on this state, with two
+simulations at a time beside the controller's layout. The 220 tests of the
+suite passed on each of the seeds 2 to 11, and the 200 random cases (seeds
+1,000 to 1,199) passed, 2,400 in all, in 76 min 48 s with both testbenches
+built beforehand. ``make gls`` was not run again, because no RTL module
+changed since it passed. The codec's ``make synth``, ``make crosscheck`` and
+layouts, and the controller's ``make synth``, ``make lbist_long`` and layout,
+were not run again either, because their RTL did not change, and their
+earlier results stand.
 
 Logic BIST controller
 ---------------------

@@ -314,8 +314,7 @@ build:
 | analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
 | ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows, and while it is low they carry exactly the functional request through the live set, with spare rows and read data to match: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
 | the same at both builds in simulation | never violated in any test | `make test` (`dv/sva/gd_mbist_chk.sv`) |
-| the suite on seeds 2 to 11 at both builds, before the 56 newest cases were added | 1,640 passed, 0 failed, with two simulations at a time beside the controller's layout | `make mbist_seeds` |
-| 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 200 passed, 0 failed, 13 min 00 s with two simulations at a time | `make mbist_seeds` (`MBIST_SEEDS=0`) |
+| the suite of 220 tests on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 2,400 passed (2,200 of the suite and the 200 random cases), 0 failed, 76 min 48 s with two simulations at a time beside the controller's layout and both testbenches built beforehand | `make mbist_seeds` |
 | gate-level, reduced build | 19,277 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
 | cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
