@@ -50,7 +50,7 @@ while read -r file; do
     *) [ -f "$root/$file" ] && sources+=("$file") ;;
   esac
 done <"$root/rtl/gd_codec.f"
-for file in gd_stream_fe_chk.sv gd_index_dec_chk.sv; do
+for file in gd_stream_fe_chk.sv gd_index_dec_chk.sv gd_index_payload_chk.sv; do
   [ -f "$root/dv/sva/$file" ] && sources+=("dv/sva/$file")
 done
 
