@@ -593,13 +593,15 @@ controller starts from the objects and vectors of its test on the unmutated
 copy, so only the C++ that the fault changes is recompiled, and its test stops
 at the first failure. The memory BIST's scripts do the same, and also reuse
 the case files and the analyzer's fail streams when the model is unchanged.
-The memory BIST's suite ends last, so it starts beside the codec builds. Its
-two testbenches build side by side while the model writes the case files, one
-process a case. The suite gets half the jobs of ``make test``, and every job
-once the rest of ``make test`` has ended, and its cases start the longest
-first by their cycle count. In ``make mutants`` a row starts once the
-unmutated run of its test has ended, and the rows start the longest first by
-their time in ``dv/mutants/seconds.csv``. Every run writes the times of its
+The memory BIST's suite ends last, so it is submitted with the codec builds,
+except in a run that stops at its first failure. Its two testbenches build
+side by side while the model writes the case files, one process a case. The
+suite gets half the jobs of ``make test`` (at least two), and every job once
+the rest of ``make test`` has ended, and its cases start the longest first by
+their cycle count, or in file order with ``GD_FAIL_FAST=1``. In ``make
+mutants`` the unmutated runs start first, a row starts once the unmutated run
+of its test has ended, and the rows start the longest first by their time in
+``dv/mutants/seconds.csv``. Every run writes the times of its
 rows to ``build/mutants/seconds.csv``, and that file of a full run is copied
 over the committed one. The formal tasks run side by side, and ``.ci/run``
 runs them beside the other targets.

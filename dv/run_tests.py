@@ -651,18 +651,24 @@ def main():
         jobs = {}
         for m in needed:
             jobs[pool.submit(build, m, max(1, args.jobs // len(needed)), args.coverage)] = ("build", m)
-        # The memory BIST's suite ends last, so it starts with the builds.
-        for script in mbist:
+        # The memory BIST's suite ends last, so it starts with the builds,
+        # unless the run stops at its first failure.
+        first = [] if args.fail_fast else mbist
+        for script in first:
             jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
         for number, batch in enumerate(batches(pending, args.jobs)):
             jobs[pool.submit(generate, batch, number, args.timeout)] = ("vectors", number)
         for script in units:
-            if script not in mbist:
+            if script not in first:
                 jobs[pool.submit(unit_tests, script, args)] = ("unit", script)
         if run_model:
             jobs[pool.submit(model_tests, args)] = ("model", None)
         waiting = [tests[index] for index in order]
         while jobs:
+            if widen_mbist and not waiting and all(
+                    jobs[future] == ("unit", mbist[0]) for future in jobs):
+                set_mbist_jobs(max(2, args.jobs))
+                widen_mbist = False
             done, _ = concurrent.futures.wait(jobs, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, key = jobs.pop(future)
@@ -701,10 +707,6 @@ def main():
                 else:
                     future = pool.submit(directed_test, item[0], item[1], item[2], binaries, args)
                 jobs[future] = (kind, name)
-            if widen_mbist and not waiting and all(
-                    jobs[future] == ("unit", mbist[0]) for future in jobs):
-                set_mbist_jobs(max(2, args.jobs))
-                widen_mbist = False
 
     # RESULT TABLE
     ordered = [results[(kind, name)] for kind, name, _ in tests if (kind, name) in results]

@@ -9,6 +9,7 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 seed=${SEED:-1}
 jobs_max=${MBIST_JOBS:-2}
+[[ $jobs_max =~ ^[1-9][0-9]*$ ]] || jobs_max=2
 builds=${MBIST_BUILDS:-full reduced}
 patterns=("$@")
 
@@ -206,15 +207,21 @@ generate_cases() {
 
   # The model writes up to the job limit of cases at a time, one process and
   # log each, because it is the longest step before the first test. gen.log
-  # joins the logs in case order.
+  # joins the logs in case order. A failing process notes its exit code in its
+  # log and exits 1, so that xargs goes on with the other cases.
   mkdir -p "$build/gen"
   job_limit
   printf '%s\0' "$@" | (cd "$root" && xargs -0 -n 1 -P "$jobs_max" sh -c \
-    'python3 dv/model/mb_gen.py "$3" -o "$1" >"$2/${3##*/}.log" 2>&1' model "$cases_dir" "$build/gen")
+    'n=${3##*/}; python3 dv/model/mb_gen.py "$3" -o "$1" >"$2/$n.log" 2>&1 ||
+     { echo "${n%.json}: FAIL model exit $?" >>"$2/$n.log"; exit 1; }' model "$cases_dir" "$build/gen")
   local code=$? file
   for file in "$@"; do
-    cat "$build/gen/${file##*/}.log"
-  done >"$build/gen.log" 2>/dev/null
+    if [ -f "$build/gen/${file##*/}.log" ]; then
+      cat "$build/gen/${file##*/}.log"
+    else
+      echo "$(basename "$file" .json): FAIL model not run"
+    fi
+  done >"$build/gen.log"
   rm -rf "$build/gen"
   [ $code -eq 0 ] || return 1
   echo "$stamp" >"$build/gen.stamp"
@@ -260,6 +267,7 @@ for path in sys.argv[2:]:
         print(name, "unreadable", cycles)
 PYTHON
 )
+listed=$(grep -c . <<<"$case_list")
 
 # SIMULATION
 # One line per test in logs/NAME.result, printed in order at the end.
@@ -340,7 +348,7 @@ while read -r case_name test _; do
       "00000002 00000005 ") size=reduced ;;
     esac
   fi
-  if [ -f "$folder/case.hex" ] && [[ " $builds " != *" $size "* ]]; then
+  if [ "$size" != unknown ] && [[ " $builds " != *" $size "* ]]; then
     continue
   fi
   if [ $stopped = 1 ] || stop_here; then
@@ -368,6 +376,11 @@ while read -r case_name _; do
     order+=("mbist_$case_name")
   fi
 done <<<"$case_list"
+if [ "$listed" -ne ${#case_files[@]} ]; then
+  echo "FAIL mbist_case_list: $listed of ${#case_files[@]} case files listed" \
+    >"$build/logs/mbist_case_list.result"
+  order+=(mbist_case_list)
+fi
 
 status=0
 for name in "${order[@]}"; do

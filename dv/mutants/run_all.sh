@@ -124,13 +124,19 @@ def ended(clean):
     return True
 
 
+# The blank line of every pass ends this loop with a broken pipe when xargs
+# has stopped reading, which it does after a run killed by a signal.
 while wanted:
+    status = {}
     for i in list(wanted):
         clean = "clean_%d" % commands.index(rows[i]["test"])
-        if ended(clean):
+        if clean not in status:
+            status[clean] = ended(clean)
+        if status[clean]:
             print(i, flush=True)
             wanted.remove(i)
     if wanted:
+        print(flush=True)
         time.sleep(2)
 EOF
 } | xargs -r -P "$jobs" -L 1 bash "$here/run.sh"

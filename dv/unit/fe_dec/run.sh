@@ -51,7 +51,11 @@ while read -r file; do
   esac
 done <"$root/rtl/gd_codec.f"
 for file in gd_stream_fe_chk.sv gd_index_dec_chk.sv gd_index_payload_chk.sv; do
-  [ -f "$root/dv/sva/$file" ] && sources+=("dv/sva/$file")
+  if [ ! -f "$root/dv/sva/$file" ]; then
+    echo "FAIL fe_dec_build: dv/sva/$file missing"
+    exit 1
+  fi
+  sources+=("dv/sva/$file")
 done
 
 # BUILD REUSE
