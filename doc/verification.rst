@@ -729,18 +729,19 @@ CI run allows or needs the flow's PDK files.
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran ``make pnr PNR_RUNS=gd_mbist:4`` and
-``make synth GD_TOP=gd_mbist``, and both passed. The synthesis gave the same
-cells, flops and slack as on the RTL before the power-on flag's reset change.
-We also ran the whole of ``make mbist_seeds`` on this state, with two
+For this state of the design we ran ``make pnr PNR_RUNS=gd_mbist:4``, ``make
+synth GD_TOP=gd_mbist``, ``make pnr PNR_RUNS=gd_lbist:9`` and ``make synth
+GD_TOP=gd_lbist``, and all four passed. The memory BIST's synthesis gave the
+same cells, flops and slack as on the RTL before the power-on flag's reset
+change. The controller's layout was routed to the end with no DRC violation,
+alone among the layouts on the host, in 145.4 min of flow steps. We also ran the whole of ``make mbist_seeds`` on this state, with two
 simulations at a time beside the controller's layout. The 220 tests of the
 suite passed on each of the seeds 2 to 11, and the 200 random cases (seeds
 1,000 to 1,199) passed, 2,400 in all, in 76 min 48 s with both testbenches
 built beforehand. ``make gls`` was not run again, because no RTL module
 changed since it passed. The codec's ``make synth``, ``make crosscheck`` and
-layouts, and the controller's ``make synth``, ``make lbist_long`` and layout,
-were not run again either, because their RTL did not change, and their
-earlier results stand.
+layouts, and the controller's ``make lbist_long``, were not run again either,
+because their RTL did not change, and their earlier results stand.
 
 Logic BIST controller
 ---------------------

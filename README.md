@@ -287,7 +287,7 @@ The logic BIST controller at `M = 9`:
 | STATUS state field | equal to the model's on every cycle an APB read can reach, in a run with an abort, without it, with a stuck acknowledge and through a register reset in a capture and in a load, at both sizes | `make test` (`status_walk`, `status_preset`) |
 | phase of 2^24 patterns, `PATTERN` wrapping, `M = 4` | passes, 44 min 26 s wall time of which 40 min 27 s simulation, beside layout runs | `make lbist_long` |
 | gate-level, `M = 4` netlist | 7,306 cells with one macro. `m4_masks_cadence_3` (weights, a phase mask, masked cells and a failing compare) equal to the model's on every shift, request and end clock and in both signatures. From X, the control outputs known and idle on the 266 clocks after an 8-clock reset, 25 register reads equal to the reset values (2 min 27 s from an empty folder) | `make gls` |
-| layout at `M = 9`, whole | 46,009 cells and one macro at 43.4% of 19,818 µm², every net routed, no DRC violation, setup slack +743 ps (WC) and +1,248 ps (BC), hold slack +33 ps (WC) and +14 ps (BC), 164.7 min of flow steps on eight threads, peak memory 17.6 GiB | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
+| layout at `M = 9`, whole | 46,009 cells and one macro at 43.4% of 19,818 µm², every net routed, no DRC violation, setup slack +743 ps (WC) and +1,248 ps (BC), hold slack +33 ps (WC) and +14 ps (BC), 145.4 min of flow steps on eight threads with no other layout beside it, peak memory 17.7 GiB | `make pnr` (`PNR_RUNS=gd_lbist:9`) |
 
 Its cells and flops per unit, from the hierarchical synthesis (38,966 cells
 in all):
