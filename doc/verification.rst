@@ -612,9 +612,9 @@ runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 38 min 24 s with nothing else running: ``make lint test elab
-       coverage`` about 21 min, ``make mutants`` 17 min 11 s with a peak of
-       8.3 GB of mutant copies, and ``make formal`` beside them in about
+     - 28 min 25 s with nothing else running: the installs, ``make lint test
+       elab coverage`` about 16 min, ``make mutants`` 12 min 27 s with a peak
+       of 8.2 GB of mutant copies, and ``make formal`` beside them in about
        15 min
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,

@@ -235,12 +235,12 @@ not negative at either corner.
 | chains 7 and 8 failing, `M = 4` | difference α^11, α^5, record of chains 7 and 8 | `make test` (`m4_chains_7_8`, `two_chains_m4`) |
 | one failing cycle in eight, drained at the specified rate | no record lost | `make test` (`rate_one_in_eight`, `m4_rate_one_in_eight`) |
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
-| tests | 542 passed, 0 failed: 164 of the codec, 148 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
-| RTL lines and branch arms hit, the three tops | 99.9% of 975 lines and 99.9% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 186 of 186 cover points | `make coverage` |
+| tests | 552 passed, 0 failed: 166 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
+| RTL lines and branch arms hit, the three tops | 100% of 975 lines and 100% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 186 of 186 cover points | `make coverage` |
 | mutants | 60 rows: 55 killed (all 15 of the controller and 14 of the memory BIST), 5 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| CI run time in a fresh clone | 38 min 24 s on eight cores with an empty `HOME` and nothing else running, of which 17 min 11 s for the mutant rows, whose copies peaked at 8.3 GB of disk | `.ci/run` |
+| CI run time in a fresh clone | 28 min 25 s on eight cores with an empty `HOME` and nothing else running, of which 12 min 27 s for the mutant rows, whose copies peaked at 8.2 GB of disk | `.ci/run` |
 | cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values (6 min 38 s) | `make gls` |
@@ -383,10 +383,9 @@ The codec:
   clock.
 - CI runs the suite on the testbenches built with coverage only. The builds
   without coverage are used by the mutant runs.
-- CI aims at half an hour, and the final `.ci/run` of this state took
-  38 min 24 s on eight cores with nothing else running. The memory BIST's
-  suite grew by 56 cases at both builds, and its tests end last in `make
-  test`. Its time pinned to two cores has not been measured.
+- The final `.ci/run` of this state took 28 min 25 s on eight cores with
+  nothing else running, within the half-hour aim. Its time pinned to two
+  cores has not been measured.
 
 The logic BIST controller:
 
