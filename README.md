@@ -386,6 +386,9 @@ The codec:
 - The final `.ci/run` of this state took 28 min 25 s on eight cores with
   nothing else running, within the half-hour aim. Its time pinned to two
   cores has not been measured.
+- When a unit script reaches its time limit in `dv/run_tests.py`, only the
+  script is killed. Its running simulations go on to their own limits, and
+  the script's results are reported as a time-out without their lines.
 
 The logic BIST controller:
 
