@@ -249,3 +249,86 @@ synchronizer takes the OR of the two pins, so it asserts only when both are
 low at one rising edge. It clears the live sets and sets the power-on flag,
 which a reset of either domain alone leaves. The macros and the spare rows are
 never reset.
+
+On-chip clock controller
+------------------------
+
+``gd_occ`` is the fourth top. It owns the clock and the scan enable of every
+clock domain of the processor in test mode and passes the functional clocks
+through in mission mode. It answers the capture handshake that the codec and
+the logic BIST controller send through ``gd_chain_mux``. It has its own file
+list (``rtl/gd_occ.f``) and register header (``rtl/gd_occ_regs.h``), and
+reuses the codec's reset and level synchronizers. Its ports, registers and
+schedule are specified in ``doc/occ_interface.rst``.
+
+::
+
+   APB4 ◄─► gd_occ_regs ◄── errors, status, counts, irq
+                │ order, domains, condition bits, settle, limit
+                ▼
+   occ_capture_req/ack ◄─► gd_occ_seq ◄── gd_occ_cond ◄── occ_cond_si, shift ──► occ_cond_so
+   chain_shift_en ───────►     │ fire[d], slow_en[d], dom_scan_en[d]     ▲ done[d], closed[d]
+                               ▼                                         │
+                    gd_occ_pulse[d] (on dom_clk_in[d]) ── fast_en ──► gd_occ_clkout[d] ──► dom_clk_out[d]
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``gd_occ_regs``
+     - APB4 register file: settings, status, sticky errors, interrupt,
+       capture count, last latency and condition bits, in the register reset
+       domain
+   * - ``gd_occ_seq``
+     - capture sequencer on ``clk``: mode, domain service, request and
+       acknowledge, capture registers, settle counts, slow bursts, ``fire``
+       of each domain in order, watchdog, slow gate enables and scan enables
+   * - ``gd_occ_cond``
+     - condition chain and the choice between it and ``COND``
+   * - ``gd_occ_pulse``
+     - one per domain on ``dom_clk_in[d]``: reset synchronizer, ``fire``
+       synchronizer, four slots, fast gate enable, ``done`` and ``closed``
+   * - ``gd_occ_clkout``
+     - one per domain: fast gate, slow gate, OR and mission-mode mux
+   * - ``gd_clk_gate``, ``gd_clk_or``, ``gd_clk_mux``
+     - clock-cell wrappers, behavioural in simulation and fixed ASAP7 cells
+       in synthesis (``ICGx1_ASAP7_75t_R``, an OR2, an inverter and an AO22)
+   * - ``gd_rst_sync``, ``gd_sync_2ff``
+     - reset and level synchronizers
+
+Each domain's clock output is two gates, ORed, behind a static mux on
+``test_mode``. The slow gate takes ``clk`` and the fast gate the domain's own
+clock. The wrappers are the only logic in the clock paths, and in synthesis
+they are cell instances, so the flow never restructures a clock path.
+
+The sequencer keeps each domain in one of three service states. A domain
+joins after a control reset once its pulse generator reports its gate closed.
+It is then in service, shifts on ``chain_shift_en`` and takes part in
+captures. It is held after its watchdog runs out, and comes back once its
+handshake has returned to low and its gate reports closed, which needs its
+clock to run. The slow gate of a domain opens only in service, so a clock that
+stopped high with its fast gate open is never ORed with a shift pulse.
+
+An at-speed burst is a four-phase handshake. The sequencer raises ``fire``,
+which crosses into the domain through a two-flop synchronizer. The pulse
+generator runs its four slots on consecutive edges of its own clock, closes
+the gate and raises ``done`` and ``closed``. ``done`` crosses back, the sequencer lowers ``fire``, and the generator lowers ``done``. The
+condition bits that the generator reads are the domain's own capture fields,
+which change only while that domain's handshake is low, so they cross as
+quasi-static data. The return to low overlaps the acknowledge and the next
+shifts, and a new capture starts only once every domain that is not held has
+returned.
+
+The enable flops of each gate are reset by a reset synchronized to that
+gate's clock in assertion as well as in release, so a reset never moves an
+enable inside the gate's setup window. The scan enable of a domain changes
+only at the start of a cycle whose slow gate was closed in the cycle before,
+so it never changes at a shift edge.
+
+The block has two reset domains on ``clk``, each behind a three-flop
+synchronizer, and one more synchronizer of ``rst_n`` per domain clock.
+``rst_n`` resets the control: the sequencer, the condition chain, the capture
+registers and, on their own clocks, the pulse generators. ``presetn`` resets
+the registers only, and a capture in progress goes on with the settings it
+copied at its start.

@@ -153,8 +153,10 @@ edge 3. ``closed`` stays high.
 
 In silicon each of these edges can come one edge later.
 
-After its reset ends, a pulse generator raises ``closed`` at its first edge
-and keeps ``done`` low.
+If edge k of ``dom_clk_in[d]`` is the first to sample ``rst_n`` high, the
+pulse generator is out of reset after edge k + 2 and raises ``closed`` at edge
+k + 3, with ``done`` low. ``done`` rises at the end of a burst only if the
+generator still sees ``fire`` high then.
 
 Mission mode
 ------------
@@ -453,7 +455,8 @@ reset.
    * - 0x020
      - ``IRQ_EN``
      - RW
-     - [7:0] interrupt enable per ``ERR`` bit (0)
+     - [7:0] interrupt enable per ``ERR`` bit (0), every bit writable in
+       every build
    * - 0x024
      - ``IRQ_STATUS``
      - RO
@@ -510,7 +513,9 @@ domain whose clock runs passes at most the two edges after the first edge
 that samples ``rst_n`` low, and the pulses still to come in its burst are
 lost. A domain whose clock has stopped is not reset until its clock runs and
 keeps its state. If it stopped in a burst it cannot report closed, so it is
-lost while joining, and it finishes that burst when its clock runs again. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
+lost while joining. When its clock runs again it finishes that burst with the
+condition bits it then reads, which are 0 after the reset, so at most the one
+pulse already enabled when the clock stopped passes, and ``done`` stays low. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
 keep their values.
 
 In the first cycle t0 after the reset every domain is joining, the sequencer
