@@ -74,6 +74,16 @@ if {$::env(DESIGN_NAME) eq "gd_codec"} {
   puts "worst setup path from the line-buffer macros"
   report_checks -path_delay max -path_group clk -from [get_cells {g_mem*u_sram.g_macro.u_ram}] -digits 1 \
     -format end
+} elseif {$::env(DESIGN_NAME) eq "gd_occ"} {
+  foreach clock [all_clocks] {
+    set name [get_name $clock]
+    if {$name ne "clk"} {
+      puts "worst setup path of $name"
+      report_checks -path_delay max -path_group $name -fields {fanout cap slew} -digits 1
+    }
+  }
+  puts "worst setup path into the clock gate enables"
+  report_checks -path_delay max -to [get_pins {*u_icg/ENA}] -digits 1 -format end
 } else {
   puts "worst setup path into the chain inputs"
   report_checks -path_delay max -path_group clk -to [get_cells {u_prpg.*}] -digits 1 -format end
