@@ -1,0 +1,346 @@
+import glob
+import json
+import os
+import random
+
+import pytest
+
+from model import occ, occ_gen
+
+CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases", "occ")
+SLOWEST = 10000
+
+
+def clock(period, first):
+    return {"period_ps": period, "first_edge_ps": first}
+
+
+def run(steps, clocks, ndom=None, **extra):
+    case = {"name": "unit", "ndom": ndom or len(clocks), "seed": extra.pop("seed", 1), "clocks": clocks,
+            "steps": steps}
+    case.update(extra)
+    return occ_gen.build(case)
+
+
+def read(writer, reg):
+    writer.step_read({"reg": reg})
+    pins, out = writer.rows[-1]
+    assert out.mask & occ.MASK_READ
+    return out.pslverr, out.prdata
+
+
+def write(writer, reg, data, strb=15):
+    writer.step_write({"reg": reg, "data": data, "strb": strb})
+    pins, out = writer.rows[-1]
+    assert out.mask & occ.MASK_WRITE
+    return out.pslverr
+
+
+def acks(writer):
+    return [data for _, data in writer.model.notes_of("ack")]
+
+
+def lost(writer):
+    return writer.model.notes_of("lost")
+
+
+# LATENCY BOUNDS
+def test_bounds_of_the_latency_section():
+    slowest = [(0, SLOWEST)] * 4
+    assert occ.latency_bounds(4, 4, slowest, staggered=False) == (37, 40, 45)
+    assert occ.latency_bounds(4, 4, slowest, staggered=True) == (121, 133, 153)
+    assert occ.return_end_bounds(4, SLOWEST)[1:] == (8, 13)
+    assert occ.latency_bounds(4, 4, [], staggered=True) == (9, 9, 9)
+    assert occ.latency_bounds(2, 3, [(1, 1000), (1, 5000)], staggered=True) == (14, 14, 14)
+
+
+@pytest.mark.parametrize("period", [1000, 2760, 2800, 3600, 7780, 10000])
+def test_burst_bounds_follow_the_ratio(period):
+    ratio = period / occ.CLK_PERIOD
+    low, high, silicon = occ.burst_bounds(period)
+    assert (low, high, silicon) == (int(7 * ratio) + 2, int(8 * ratio) + 2, int(9 * ratio) + 3)
+    low, high, silicon = occ.return_bounds(period)
+    assert (low, high, silicon) == (int(2 * ratio) + 2, int(3 * ratio) + 2, int(4 * ratio) + 3)
+
+
+def test_together_latency_spans_the_bound_at_100_mhz():
+    seen = set()
+    for first in range(5, SLOWEST, 130):
+        writer = run([{"op": "idle", "cycles": 40}, {"op": "capture"}], [clock(SLOWEST, first)] * 4, start_reset=20)
+        seen.update(latency for _, latency in acks(writer))
+    assert seen == {37, 38, 39, 40}
+
+
+def test_staggered_latency_stays_in_the_bound_at_100_mhz():
+    rng = random.Random(5)
+    lengths = set()
+    for _ in range(30):
+        clocks = [clock(SLOWEST, rng.randrange(5, SLOWEST, 10)) for _ in range(4)]
+        writer = run([{"op": "idle", "cycles": 40}, {"op": "write", "reg": "CTRL", "data": 1}, {"op": "capture"}],
+                     clocks)
+        [(_, latency)] = acks(writer)
+        assert 121 <= latency <= 133
+        for start, end in writer.model.captures[-1]["bursts"].values():
+            lengths.add(end - start)
+    assert lengths == {27, 28, 29, 30}
+
+
+@pytest.mark.parametrize("draw", ["fast", "near", "slow", "any"])
+def test_bursts_and_returns_within_bounds(draw):
+    for seed in range(6):
+        case_clocks = [{"draw": draw}] * 4
+        writer = run([{"op": "idle", "cycles": 40}, {"op": "capture", "drop_after_ack": 20},
+                      {"op": "write", "reg": "CTRL", "data": 1}, {"op": "capture", "drop_after_ack": 20}],
+                     case_clocks, seed=seed)
+        model = writer.model
+        lows = model.notes_of("low")
+        for capture in model.captures:
+            for d, (start, end) in capture["bursts"].items():
+                period = model.clocks[d].period
+                low, high, _ = occ.burst_bounds(period)
+                assert low <= end - start <= high
+                returns = [cycle for cycle, domain in lows if domain == d and cycle > end]
+                low, high, _ = occ.return_bounds(period)
+                assert low <= returns[0] - (end + 1) <= high
+            bounds = occ.latency_bounds(capture["pre"], capture["post"],
+                                        [(0, model.clocks[d].period) for d in capture["part"]],
+                                        capture["staggered"])
+            assert bounds[0] <= capture["L"] <= bounds[1]
+
+
+def test_back_to_back_wait_counts_in_latency():
+    steps = [{"op": "idle", "cycles": 40}]
+    steps += [{"op": "capture", "drop_after_ack": 5}, {"op": "shift", "count": 1}] * 6
+    writer = run(steps, [clock(SLOWEST, 5 + 1230 * d) for d in range(4)])
+    model = writer.model
+    assert len(model.captures) == 6
+    for previous, capture in zip(model.captures, model.captures[1:]):
+        wait = capture["r"] - capture["q"]
+        assert wait <= max(0, previous["A"] + 8 - capture["q"])
+        assert 37 <= capture["L"] <= 40 + wait
+        assert capture["L"] + 7 <= 40 + 8 + 7
+
+
+# WATCHDOG
+def test_lost_in_burst_at_the_limit():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "LIMIT", "data": 20},
+             {"op": "stop_clock", "domain": 2, "at": "burst", "slot": 1, "level": 1, "for_ps": "forever"},
+             {"op": "capture"}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105), clock(5000, 1005), clock(1500, 35)])
+    model = writer.model
+    capture = model.captures[0]
+    [(cycle, domain)] = lost(writer)
+    assert domain == 2
+    start, end = capture["bursts"][2]
+    assert cycle == start + 20 == end
+    assert all(domain in capture["part"] for domain in range(4))
+
+    # the bit reads from t + 2 and the scan enable stays 0
+    assert read(writer, "ERR") == (0, 1 << 2)
+    error, status = read(writer, "STATUS")
+    assert status >> 4 & 0xF == 0b0100
+    assert status >> 12 & 0xF == 0b1011
+
+    # later captures run without the domain
+    writer.step_capture({})
+    assert 2 not in model.captures[-1]["part"]
+    assert model.captures[-1]["L"] <= occ.latency_bounds(4, 4, [(0, 5000)] * 3, False)[1]
+
+
+def test_condition_in_the_last_cycle_wins():
+    def capture(limit):
+        steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "DOMAIN", "data": 0x1},
+                 {"op": "write", "reg": "LIMIT", "data": limit}, {"op": "capture"}]
+        return run(steps, [clock(4000, 15), clock(4000, 15)])
+
+    probe = capture(255)
+    start, end = probe.model.captures[0]["bursts"][0]
+    exact = end - start
+    assert not lost(capture(exact))
+    writer = capture(exact - 1)
+    [(cycle, domain)] = lost(writer)
+    assert domain == 0 and cycle == start + exact - 1
+
+
+def test_lost_while_joining_after_reset_with_stopped_clock():
+    steps = [{"op": "idle", "cycles": 40},
+             {"op": "stop_clock", "domain": 1, "at": "burst", "slot": 0, "level": 0, "for_ps": "forever"},
+             {"op": "capture"}, {"op": "reset", "pin": "rst_n", "cycles": 6}, {"op": "idle", "cycles": 2}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    writer.step_idle({"cycles": 300})
+    released = max(t for t, (pins, _) in enumerate(writer.rows) if not pins.rst_n) + 1
+    assert [domain for _, domain in lost(writer)] == [1, 1]
+    assert lost(writer)[1][0] == released + 3 + 255
+
+
+# MODES
+def test_mission_mode_acknowledges_at_once():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "capture", "drop_after_ack": 2}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)], test_mode=0)
+    model = writer.model
+    [(ack_cycle, latency)] = acks(writer)
+    [(request, _)] = model.notes_of("mission")
+    assert latency == 1 and ack_cycle == request + 1
+    assert all(out.scan == 0 for _, out in writer.rows)
+    assert read(writer, "ERR") == (0, 1 << occ.ERR_MISSION)
+    assert read(writer, "CAPTURES") == (0, 1)
+    assert read(writer, "LATENCY") == (0, 1)
+    end = occ.clk_edge(len(writer.rows))
+    for d in range(2):
+        edges, skips = model.output_edges(d, end)
+        source = [time for time, level in model.clocks[d].transitions if level == 1 and time < end]
+        assert edges == source and not skips
+
+
+def test_mode_follows_the_pin_at_reset_release():
+    steps = [{"op": "idle", "cycles": 30}, {"op": "reset", "pin": "rst_n", "cycles": 6, "test_mode": 0},
+             {"op": "idle", "cycles": 10}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    assert read(writer, "STATUS")[1] & 1 == 0
+    writer.step_test_mode({"value": 1})
+    writer.step_idle({"cycles": 4})
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_MODE
+
+
+def test_withdrawn_request_and_stray_shift():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "capture", "withdraw_after": 3, "shift_at": [1]},
+             {"op": "idle", "cycles": 80}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    capture = writer.model.captures[0]
+    assert capture.get("withdrawn") and not acks(writer)
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_WITHDRAWN | 1 << occ.ERR_SHIFT
+    assert read(writer, "CAPTURES")[1] == 0
+
+
+# REGISTERS
+@pytest.mark.parametrize("ndom", [2, 4])
+def test_register_reset_values(ndom):
+    writer = run([{"op": "idle", "cycles": 2}], [clock(3000, 15)] * ndom)
+    full = (1 << ndom) - 1
+    expected = {
+        "ID": 0x10 | ndom << 8, "CTRL": 0, "DOMAIN": full, "COND": int("0011" * ndom, 2), "SETTLE": 0x303,
+        "LIMIT": 255, "ERR": 0, "IRQ_EN": 0, "IRQ_STATUS": 0, "CAPTURES": 0, "LATENCY": 0, "LAST_COND": 0,
+    }
+    for name, value in expected.items():
+        assert read(writer, name) == (0, value), name
+
+
+def test_register_access_rules():
+    writer = run([{"op": "idle", "cycles": 40}], [clock(3000, 15), clock(2000, 105)])
+    assert read(writer, 0x034) == (1, 0)
+    assert read(writer, 0xFFC) == (1, 0)
+    assert write(writer, "ID", 0) == 1
+    assert write(writer, "CAPTURES", 5) == 1
+    assert write(writer, 0x040, 5) == 1
+    assert write(writer, "DOMAIN", 0xFFFF_FFFF) == 0
+    assert read(writer, "DOMAIN") == (0, 0x303)
+    assert write(writer, "COND", 0x1234_5678, strb=0b0010) == 0
+    assert read(writer, "COND") == (0, 0x33)
+    assert write(writer, "COND", 0x1234_5678, strb=0b0001) == 0
+    assert read(writer, 0x00F) == (0, 0x78)
+    assert write(writer, "SETTLE", 0xFFFF) == 0
+    assert read(writer, "SETTLE") == (0, 0xF0F)
+
+
+def test_register_reset_refuses_access_and_clears():
+    writer = run([{"op": "idle", "cycles": 40}, {"op": "write", "reg": "LIMIT", "data": 9}],
+                 [clock(3000, 15), clock(2000, 105)])
+    writer.step_reset({"pin": "presetn", "cycles": 5, "apb": [{"at": 3, "reg": "LIMIT"}]})
+    pins, out = writer.rows[-1]
+    assert (out.pslverr, out.prdata) == (1, 0)
+    writer.step_idle({"cycles": 1})
+    assert read(writer, "LIMIT") == (1, 0)
+    assert read(writer, "LIMIT") == (0, 255)
+
+
+@pytest.mark.parametrize("setup", [1, 2])
+def test_error_and_clear_at_one_edge_keep_the_bit(setup):
+    # The event of cycle q + 2 lands at the end of q + 3. A clear with access phase q + 2 or q + 3 leaves
+    # the bit set.
+    steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "IRQ_EN", "data": 0xFF},
+             {"op": "capture", "shift_at": [2], "apb": [{"at": setup, "reg": "ERR", "data": 0xFF}]}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    assert read(writer, "ERR") == (0, 1 << occ.ERR_SHIFT)
+    pins, out = writer.rows[-1]
+    assert out.irq == 1
+    write(writer, "ERR", 0xFF)
+    writer.step_idle({"cycles": 2})
+    assert read(writer, "ERR") == (0, 0)
+    pins, out = writer.rows[-1]
+    assert out.irq == 0
+
+
+# CLOCK OUTPUTS
+def random_case(seed):
+    rng = random.Random(seed)
+    ndom = rng.choice([2, 4])
+    clocks = [{"draw": rng.choice(["fast", "slow", "near", "any"])} for _ in range(ndom)]
+    return run([{"op": "idle", "cycles": 40}, {"op": "random", "count": 25}], clocks, ndom=ndom, seed=seed)
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_pulses_only_in_slots_with_bit_one(seed):
+    writer = random_case(seed)
+    model = writer.model
+    end = occ.clk_edge(len(writer.rows))
+    for burst in model.bursts:
+        if len(burst.edges) < 6:
+            continue
+        slots = burst.edges[1:5]
+        wanted = [slots[i] for i in range(4) if burst.cond >> i & 1]
+        assert burst.passes == wanted
+        edges, _ = model.output_edges(burst.domain, end)
+        inside = [time for time in edges if burst.edges[0] < time <= burst.edges[5]]
+        assert inside == wanted
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_no_short_phase(seed):
+    writer = random_case(seed)
+    model = writer.model
+    end = occ.clk_edge(len(writer.rows))
+    for d in range(model.ndom):
+        shortest = min(occ.CLK_HALF, model.clocks[d].half)
+        highs, lows = model.phases(d, end)
+        assert all(length >= shortest for length in highs + lows)
+
+
+def test_stuck_high_then_control_reset():
+    steps = [{"op": "idle", "cycles": 40},
+             {"op": "stop_clock", "domain": 1, "at": "burst", "slot": 1, "level": 1, "for_ps": 1500000},
+             {"op": "capture", "drop_after_ack": 0}, {"op": "idle", "cycles": 10},
+             {"op": "reset", "pin": "rst_n", "cycles": 6}, {"op": "idle", "cycles": 2},
+             {"op": "shift", "count": 40}, {"op": "idle", "cycles": 400}, {"op": "shift", "count": 10}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    model = writer.model
+    assert [domain for _, domain in lost(writer)] == [1, 1]
+    end = occ.clk_edge(len(writer.rows))
+    highs, lows = model.phases(1, end)
+    assert min(highs + lows) >= 1000
+    # no shift pulse while the domain is stuck
+    stop = [cycle for cycle, domain in model.notes_of("stop")][0]
+    restart = (occ.clk_edge(stop) + 1500000 - occ.CLK_START) // occ.CLK_PERIOD
+    assert not [t for t in model.slow_pulses[1] if stop <= t < restart]
+    assert model.notes_of("return")
+
+
+# CASE FILES
+def case_files():
+    return sorted(glob.glob(os.path.join(CASES, "*.json")))
+
+
+def test_cases_are_many_and_cover_both_builds():
+    files = case_files()
+    assert 40 <= len(files) <= 60
+    builds = {json.load(open(path))["ndom"] for path in files}
+    assert builds == {2, 4}
+
+
+@pytest.mark.parametrize("path", case_files(), ids=lambda path: os.path.basename(path)[:-5])
+def test_case_builds(path, tmp_path):
+    with open(path) as handle:
+        case = json.load(handle)
+    assert case["name"] == os.path.basename(path)[:-5]
+    writer = occ_gen.build(case)
+    writer.write(str(tmp_path / case["name"]))
+    assert len(writer.rows) < 20000
