@@ -9,20 +9,30 @@ module gd_occ_clkout_chk (
 );
 
   // Each clock is used only as a clock here. The sampled output is its level just before the edge.
+  // A change of test_mode outside a reset switches the mux at any time, so the mission checks
+  // start two edges after it.
 
   // MISSION MODE
   a_mission_low_before_rise :
-  assert property (@(posedge dom_clk_in) !test_mode |-> !dom_clk_out);
+  assert property (@(posedge dom_clk_in) !test_mode && !$past(
+      test_mode
+  ) && !$past(
+      test_mode, 2
+  ) |-> !dom_clk_out);
 
   a_mission_high_before_fall :
-  assert property (@(negedge dom_clk_in) !test_mode |-> dom_clk_out);
+  assert property (@(negedge dom_clk_in) !test_mode && !$past(
+      test_mode
+  ) && !$past(
+      test_mode, 2
+  ) |-> dom_clk_out);
 
   // TEST MODE
   a_gates_exclusive :
   assert property (@(posedge clk) test_mode |-> !(fast_en && slow_en));
 
   a_slow_pulse_passes :
-  assert property (@(negedge clk) test_mode && $past(slow_en) |-> dom_clk_out);
+  assert property (@(negedge clk) test_mode && $past(test_mode) && $past(slow_en) |-> dom_clk_out);
 
 endmodule
 
