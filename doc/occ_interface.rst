@@ -167,8 +167,10 @@ resets, the registers and the request do.
 
 The sequencer takes its mode from ``test_mode`` through a two-flop
 synchronizer while the control is in reset, and keeps it until the next
-control reset. ``STATUS`` bit 0 shows it. In mission mode the sequencer never
-shifts, raises no ``fire`` and keeps every gate closed. A request seen in
+control reset. The mode is the value of ``test_mode`` just before T_(t0 − 2),
+where t0 is the first cycle out of reset. ``STATUS`` bit 0 shows it. In mission mode the sequencer never
+shifts, raises no ``fire`` and keeps every gate closed. Every domain stays
+joining with its scan enable flop 0, and no watchdog runs. A request seen in
 cycle r is answered without a capture. ``occ_capture_ack`` is high from cycle
 r + 1 (so L = 1) and is held until the request falls, and ``ERR`` bit 4 reads
 1 from cycle r + 2.
@@ -200,15 +202,16 @@ Shift
 
 The sequencer is in shift from the first cycle after the control reset ends
 until it starts a capture, and again after each capture. A cycle t is a shift
-cycle when the sequencer is in shift, ``occ_capture_req`` is low in t and
-``chain_shift_en`` is high in t. In a shift cycle the slow gate of every
+cycle when the sequencer is in shift, no domain is joining, ``occ_capture_req``
+is low in t and ``chain_shift_en`` is high in t. In a shift cycle the slow gate of every
 domain in service pulses at the end of t, and the condition chain shifts at
 the end of t. The scan enable of a domain in service and not capturing is 1.
 
 A cycle in which ``chain_shift_en`` is high and which is not a shift cycle
 passes no pulse and shifts nothing, and ``ERR`` bit 6 reads 1 from cycle t + 2.
-This includes every cycle in which the request is high and every cycle of a
-capture.
+This includes every cycle in which a domain is joining, every cycle in which
+the request is high, every cycle of a capture and every cycle in mission mode,
+so the chains of all domains stay aligned.
 
 The handshake of a domain is low in cycle t when ``fire`` is low and
 ``done_seen`` is 0 in t.
@@ -216,10 +219,12 @@ The handshake of a domain is low in cycle t when ``fire`` is low and
 Capture sequence
 ~~~~~~~~~~~~~~~~
 
-Let q be the first cycle of the sequencer's current stay in shift in which
-``occ_capture_req`` is high. The capture starts in the first cycle r ≥ q in
-which the request is high, no domain is joining and the handshake of every
-domain that is not held is low. Cycle r is the last cycle of shift. In cycle r
+The capture starts in the first cycle r in shift in which the request is high,
+no domain is joining and the handshake of every domain that is not held is
+low. Let q be the first cycle of the current stay in shift from which the
+request has been high in every cycle up to r. A request that falls before r
+starts nothing, and ``ERR`` bit 5 reads 1 from two cycles after the first
+cycle in which it is low. Cycle r is the last cycle of shift. In cycle r
 the sequencer copies the settings into its capture registers:
 
 - the order, the settle counts P and Q and the watchdog limit, always
@@ -263,7 +268,8 @@ Order
 ~~~~~
 
 Within a domain the slots run in bit order. In staggered order each burst ends
-before the next domain's burst starts. In together order the slow domains
+before the next domain's burst starts, except for the late pulses of a domain
+lost in its burst. In together order the slow domains
 pulse at the same ``clk`` edges, and the pulses of different at-speed domains
 have no specified order, because each ``fire`` crosses at its own clock's
 phase. The model predicts the set of pulses of each domain. A flop that
@@ -312,10 +318,11 @@ So a capture with no wait has L = P + Q + 1 + (e − b + 1), where the burst
 phase e − b + 1 is the longest burst in together order and the sum of the
 bursts (slow bursts 4, at-speed bursts x − s + 1) in staggered order.
 
-The codec completes its handshake six cycles after the acknowledge rises, so
-its capture window must be W ≥ L + 7, where L includes the wait for the return
-to low of the previous capture. The logic BIST controller's 4,096-clock limit
-is measured the same way. With the full build's reset settings (every domain
+L here is the acknowledge latency, not the codec's chain length. The codec
+completes its handshake six cycles after the acknowledge rises, so its capture
+window must be W ≥ L + 7, where L includes the wait for the return to low of
+the previous capture. The logic BIST controller's 4,096-clock limit is met the
+same way, counted from its own capture point. With the full build's reset settings (every domain
 at speed, bits 0011, P = Q = 4) and every domain at 100 MHz, R = 3.6, L is 37
 to 40 in together order and 121 to 133 in staggered order in simulation, and
 at most 45 and 153 in silicon. The return to low then ends at most 8 cycles
@@ -346,7 +353,8 @@ The watchdog of a domain waits for one of three things:
 If a wait begins in cycle u and the condition is false in every cycle from u
 to u + N, where N is the watchdog limit of the capture registers (255 after a
 control reset), the domain is lost in cycle u + N. A held domain is never lost
-again. When a domain is lost in cycle t:
+again. N must be at least ⌊9R⌋ + 3 for the slowest domain clock (35 at
+100 MHz), or a domain whose clock runs can be lost. When a domain is lost in cycle t:
 
 - it is held from cycle t + 1 and its slow gate is closed from t + 1
 - ``ERR`` bit d reads 1 from cycle t + 2
@@ -364,9 +372,11 @@ Errors
 ------
 
 Each error sets a sticky bit in ``ERR``. Software clears a bit by writing 1.
-An event and a clear of the same bit in one cycle leave the bit set. An event
+The event of cycle t reaches ``ERR`` at the end of cycle t + 1, and a clear
+whose access phase is t + 1 leaves the bit set. An event
 of cycle t reads in ``ERR`` from cycle t + 2, and is lost if the register
-domain is in reset in cycle t + 1. Errors are detected only while the control
+domain is in reset in cycle t + 1. An event of the last cycle before a control
+reset is still recorded. Errors are detected only while the control
 is out of reset.
 
 .. list-table::
@@ -385,11 +395,14 @@ is out of reset.
      - r
      - acknowledged with no pulse and no scan enable change
    * - 5
-     - request withdrawn
-     - the first cycle w from r + 1 to A − 1 in which the request is low
-     - the capture runs to its end and restores the scan enables, no
-       acknowledge is raised, ``CAPTURES`` and ``LATENCY`` do not change, and
-       the sequencer is in shift from cycle A
+     - request lost
+     - the first cycle w from r + 1 to A − 1 in which the request is low, the
+       first cycle in which a request that waited for r is low, or t0 for a
+       request cut by a control reset
+     - a capture that started runs to its end and restores the scan enables,
+       no acknowledge is raised, ``CAPTURES`` and ``LATENCY`` do not change,
+       and the sequencer is in shift from cycle A. A request cut by a control
+       reset is acknowledged without a capture
    * - 6
      - ``chain_shift_en`` outside shift
      - every cycle with ``chain_shift_en`` high that is not a shift cycle
@@ -451,7 +464,7 @@ reset.
      - ``ERR``
      - W1C
      - [3:0] clock lost per domain, [4] request in mission mode, [5] request
-       withdrawn, [6] shift outside shift, [7] mode mismatch (all 0)
+       lost, [6] shift outside shift, [7] mode mismatch (all 0)
    * - 0x020
      - ``IRQ_EN``
      - RW
@@ -468,7 +481,7 @@ reset.
    * - 0x02C
      - ``LATENCY``
      - RO
-     - [15:0] L of the last acknowledged capture, at most 65,535 (0)
+     - [15:0] L of the last acknowledged capture, saturating at 65,535 (0)
    * - 0x030
      - ``LAST_COND``
      - RO
@@ -499,7 +512,9 @@ from cycle t + 3. If the edge that ends cycle t is the first to sample it high,
 the domain is out of reset from cycle t + 3. Each domain's pulse generator
 takes ``rst_n`` through its own synchronizer on ``dom_clk_in[d]`` in the same
 way, counted in that clock's edges. ``rst_n`` must stay low for at least four
-cycles of ``clk`` and of every running domain clock.
+cycles of ``clk`` and of every running domain clock, which is 15 cycles of
+``clk`` with a domain at 100 MHz. A pulse generator that misses a shorter
+reset goes on as one whose clock stopped through the reset.
 
 Control reset alone
 ~~~~~~~~~~~~~~~~~~~
@@ -508,19 +523,31 @@ Control reset alone
 each pulse generator. While the control is in reset ``occ_capture_ack`` is
 low, every scan enable is 0, every slow gate is closed, ``fire`` is low and no
 request is seen. A capture in progress ends. Slow pulses can still pass at the
-ends of the two cycles before the reset and none after. The fast gate of a
+end of cycle t + 1 and none after, so every slow gate is closed in the cycle
+before the scan enables fall. The fast gate of a
 domain whose clock runs passes at most the two edges after the first edge
-that samples ``rst_n`` low, and the pulses still to come in its burst are
-lost. A domain whose clock has stopped is not reset until its clock runs and
+that samples ``rst_n`` low, and fewer when the control reset has already
+cleared the domain's condition bits. The pulses still to come in its burst
+are lost. A domain whose clock has stopped is not reset until its clock runs and
 keeps its state. If it stopped in a burst it cannot report closed, so it is
 lost while joining. When its clock runs again it finishes that burst with the
 condition bits it then reads, which are 0 after the reset, so at most the one
-pulse already enabled when the clock stopped passes, and ``done`` stays low. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
+pulse already enabled when the clock stopped passes, and ``done`` stays low. A
+generator whose clock stops after its synchronizer has sampled ``rst_n`` low
+is reset by its first edges after the clock restarts. After any reset a
+generator starts a burst whenever it sees ``fire`` high with ``done`` low. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
 keep their values.
+
+A capture request that is high in the last cycle of the control reset was cut
+by it. In test mode it is acknowledged without a capture, with the
+acknowledge high from cycle t0 + 1 until the request falls and L = 1, and ``ERR`` bit 5 reads 1 from t0 + 2, so a requester that was not
+reset completes its handshake and software sees that its capture was lost. A
+request that rises in t0 or later is captured as usual.
 
 In the first cycle t0 after the reset every domain is joining, the sequencer
 is in shift (or idle in mission mode) and its capture registers hold their
-reset values (limit 255). A request that is high in t0 has q = t0 and starts
+reset values: together order, every domain's capture enable, slow bit and
+condition bits 0, and the limit 255. A request that is high in t0 has q = t0 and starts
 its capture when every domain has joined or been lost.
 
 Register reset alone
@@ -541,14 +568,16 @@ Requests that meet
 - A wait of the watchdog and its condition in cycle u + N: the condition wins
   and the domain is not lost.
 - A request that falls and rises again before A: the capture is withdrawn, and
-  a request still high in cycle A starts a new capture from A.
-- An error event and its clear in one cycle: the bit stays set.
+  a request still high in cycle A has q = A.
+- An error event of cycle t and a clear with access phase t + 1: the bit stays
+  set.
 
 Integration
 -----------
 
 - ``test_mode`` changes only while ``rst_n`` is asserted and the domains' own
-  logic is in reset. The mux then switches at an arbitrary time and can
+  logic is in reset, and at least three ``clk`` cycles before ``rst_n`` is
+  released. The mux then switches at an arbitrary time and can
   shorten one pulse of each domain clock.
 - ``chain_shift_en`` reaches the slow gates through gates only, so a codec or
   controller reset asserted while it is high can cut one shift pulse short.

@@ -18,7 +18,7 @@ localparam [OCC_LIMIT_W-1:0] OCC_LIMIT_RESET = 8'd255;
 // ERRORS, bit positions in ERR and IRQ_EN
 localparam integer OCC_ERR_LOST = 0;  // [3:0] clock lost, one bit per domain
 localparam integer OCC_ERR_MISSION = 4;  // request in mission mode
-localparam integer OCC_ERR_WITHDRAWN = 5;  // request withdrawn before the acknowledge
+localparam integer OCC_ERR_WITHDRAWN = 5;  // request withdrawn, or cut by a control reset
 localparam integer OCC_ERR_SHIFT = 6;  // chain_shift_en high outside shift
 localparam integer OCC_ERR_MODE = 7;  // test_mode differs from its value at the reset release
 localparam integer OCC_ERR_W = 8;
