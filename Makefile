@@ -12,6 +12,10 @@ LB_CHECKER_FILES := -f dv/sva/gd_lb_sva.f
 MB_BUILDS := 4:11 2:5
 MB_DESIGN_FILES := -f rtl/gd_mbist.f dv/models/fakeram7_2048x39.v
 MB_CHECKER_FILES := -f dv/sva/gd_mb_sva.f
+OCC_BUILDS := 4 2
+OCC_DESIGN_FILES := -f rtl/gd_occ.f
+OCC_CHECKER_FILES := -f dv/sva/gd_occ_sva.f
+OCC_CELL_MODELS := dv/models/gd_asap7_clock_cells.v
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
 .PHONY: lint elab test formal coverage mutants synth pnr crosscheck gls lbist_long mbist_seeds
@@ -43,6 +47,13 @@ lint:
 	  slang -Werror --top gd_mbist -G NMEM=$$n -G ADDR_W=$$a \
 	    $(MB_DESIGN_FILES) $(MB_CHECKER_FILES) 2>&1 | tee build/lint/mbist_slang_n$$n.log; \
 	done
+	for n in $(OCC_BUILDS); do \
+	  echo "lint gd_occ NDOM=$$n"; \
+	  verilator --lint-only -Wall --top-module gd_occ -GNDOM=$$n \
+	    rtl/gd_lint.vlt $(OCC_DESIGN_FILES) $(OCC_CHECKER_FILES) 2>&1 | tee build/lint/occ_verilator_n$$n.log; \
+	  slang -Werror --top gd_occ -G NDOM=$$n \
+	    $(OCC_DESIGN_FILES) $(OCC_CHECKER_FILES) 2>&1 | tee build/lint/occ_slang_n$$n.log; \
+	done
 	echo "format check"
 	unformatted=""; \
 	for file in rtl/*.v rtl/include/*.vh; do \
@@ -52,6 +63,8 @@ lint:
 
 # ELABORATION
 # Yosys prints loop, driver and frontend findings as warnings, so the log is searched as well.
+# The clock controller is read with SYNTHESIS defined, so that its clock wrappers are ASAP7 cell
+# instances, and every module of the cell models is a black box.
 ELAB_TOPS := gd_codec:rtl/gd_codec.f gd_lbist:rtl/gd_lbist.f
 
 elab:
@@ -82,6 +95,21 @@ elab:
 	    echo "elab gd_mbist NMEM=$$n: findings in $$log"; exit 1; \
 	  fi; \
 	done
+	[ -f $(OCC_CELL_MODELS) ] || { echo "elab gd_occ: $(OCC_CELL_MODELS) missing"; exit 1; }
+	cells=$$(sed -n -E 's/^([[:space:]]|\(\*.*\*\))*module[[:space:]]+([A-Za-z0-9_]+).*/--blackboxed-module \2/p' \
+	  $(OCC_CELL_MODELS) | tr '\n' ' '); \
+	if [ -z "$$cells" ]; then echo "elab gd_occ: no module in $(OCC_CELL_MODELS)"; exit 1; fi; \
+	for n in $(OCC_BUILDS); do \
+	  echo "elab gd_occ NDOM=$$n"; \
+	  log=build/elab/gd_occ_n$$n.log; \
+	  if ! yosys -q -l $$log \
+	    -p "read_slang --top gd_occ -G NDOM=$$n -D SYNTHESIS $$cells $(OCC_DESIGN_FILES) $(OCC_CELL_MODELS); hierarchy -check -top gd_occ; script syn/elab.ys"; then \
+	    grep -E 'attribute .src|ERROR' $$log | sort -u; exit 1; \
+	  fi; \
+	  if grep -E -i 'warning:|logic loop|conflicting driver|no driver|latch inferred' $$log; then \
+	    echo "elab gd_occ NDOM=$$n: findings in $$log"; exit 1; \
+	  fi; \
+	done
 
 # TESTS
 # The suite runs on the testbenches built with line and user coverage and is
@@ -90,6 +118,7 @@ test:
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_codec_regs.h
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_lbist_regs.h
 	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_mbist_regs.h
+	gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c rtl/gd_occ_regs.h
 	$(PYTHON) dv/run_tests.py --keep-coverage
 
 # COVERAGE
@@ -104,9 +133,10 @@ mutants:
 # FORMAL PROOFS AT THE REDUCED SIZES
 # Every task has its own work folder and status database, so the tasks run side
 # by side, the longest first. A task passes only with its DONE (PASS) line.
-FORMAL_TASKS := lbist_xmask:cover lbist_xmask:bmc shift_seq:progress lbist:bmc diag_decoder:bmc \
-  diag_decoder:prove mbist:cover mbist:prove mb_bira:prove mb_ram:prove shift_seq:queue lbist:reach \
-  mb_bira:cover mb_ram:cover mb_collar:prove mb_collar:cover
+FORMAL_TASKS := lbist_xmask:cover occ:cover lbist_xmask:bmc shift_seq:progress lbist:bmc \
+  diag_decoder:bmc occ:gates diag_decoder:prove mbist:cover mbist:prove mb_bira:prove mb_ram:prove \
+  shift_seq:queue lbist:reach mb_bira:cover mb_ram:cover mb_collar:prove mb_collar:cover occ:progress \
+  occ:slots
 
 formal:
 	rm -rf build/formal

@@ -197,7 +197,7 @@ def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
     parser.add_argument("data", help="merged verilator_coverage data file")
     parser.add_argument("--files", action="append",
-                        help="RTL file list, repeatable (default: the three tops)")
+                        help="RTL file list, repeatable (default: the four tops)")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
     parser.add_argument("--limit", type=float, default=90.0, help="percent, lines and branches")
     parser.add_argument("--details", action="store_true", help="list every missed line and arm")
@@ -205,8 +205,11 @@ def main():
 
     try:
         files = []
-        for listing in args.files or ["rtl/gd_codec.f", "rtl/gd_lbist.f", "rtl/gd_mbist.f"]:
-            files += [name for name in rtl_files(listing) if name not in files]
+        listings = {}
+        for listing in args.files or ["rtl/gd_codec.f", "rtl/gd_lbist.f", "rtl/gd_mbist.f",
+                                       "rtl/gd_occ.f"]:
+            listings[listing] = rtl_files(listing)
+            files += [name for name in listings[listing] if name not in files]
         points = read_points(args.data)
         exclusions = read_exclusions(args.exclusions, files)
         table = measure(points, files, exclusions)
@@ -215,7 +218,7 @@ def main():
         return 1
 
     failed = False
-    width = max(len(name) for name in files)
+    width = max(len(name) for name in files + list(listings))
     print("%-*s  %15s  %15s" % (width, "file", "lines", "branches"))
     line_sum = [0, 0]
     branch_sum = [0, 0]
@@ -232,6 +235,22 @@ def main():
     print("%-*s  %4d/%4d %5.1f%%  %4d/%4d %5.1f%%" % (
         width, "total", line_sum[0], line_sum[1], line_total, branch_sum[0], branch_sum[1],
         branch_total))
+
+    # PER FILE LIST
+    # Every block must reach the limit on its own, so that a small block is not
+    # carried by the larger ones.
+    print()
+    for listing, members in listings.items():
+        lines = [sum(table[name]["lines"][index] for name in members) for index in (0, 1)]
+        branches = [sum(table[name]["branches"][index] for name in members) for index in (0, 1)]
+        print("%-*s  %4d/%4d %5.1f%%  %4d/%4d %5.1f%%" % (
+            width, listing, lines[0], lines[1], percent(*lines), branches[0], branches[1],
+            percent(*branches)))
+        for kind, part in (("line", lines), ("branch", branches)):
+            if percent(*part) < args.limit:
+                print("FAIL %s coverage of %s %.1f%% below %.0f%%" % (
+                    kind, listing, percent(*part), args.limit))
+                failed = True
 
     if args.details:
         print()

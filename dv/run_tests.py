@@ -50,12 +50,14 @@ DIRECTED = (
     "overflow_apb_reset_sweep",
 )
 
-# The controller's and the memory BIST's scripts build two testbenches each and
-# run every case in one step, so they get a multiple of the step time. So does
-# the analyzer's unit script, which runs its random streams at both sizes. The diagnosis decoder's script
-# builds both sizes and runs every single and double failure at N = 511 in one
-# step, which takes close to the step time on a quiet host.
-UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4, "diag_decoder": 3, "mbist": 4, "mb_bira": 2}
+# The scripts of the controller, the memory BIST and the clock controller build
+# two testbenches each and run every case in one step, so they get a multiple of
+# the step time. So does the analyzer's unit script, which runs its random
+# streams at both sizes. The diagnosis decoder's script builds both sizes and
+# runs every single and double failure at N = 511 in one step, which takes close
+# to the step time on a quiet host. Each system test also builds the codec.
+UNIT_TIMEOUT_SCALE = {"lbist": 6, "lbist_system": 4, "diag_decoder": 3, "mbist": 4, "mb_bira": 2,
+                      "occ": 3, "occ_system": 4}
 
 # These pick their reset point from the seed, so they run on four seeds from --seed.
 SEEDED = ("codec_reset", "apb_reset", "handshake_reset", "mode_apb_reset")
@@ -453,6 +455,15 @@ def unit_name(script):
     return folder[len("unit/"):] if folder.startswith("unit/") else folder.replace("/", "_")
 
 
+# The testbenches of the logic BIST controller, the memory BIST and the clock
+# controller follow the unit protocol.
+def unit_scripts():
+    scripts = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
+    for folder in ("lbist", "lbist/system", "mbist", "occ", "occ/system"):
+        scripts.append(os.path.join(ROOT, "dv", folder, "run.sh"))
+    return scripts
+
+
 def unit_tests(script, args):
     unit = unit_name(script)
     log = os.path.join(BUILD, "unit_%s.log" % unit)
@@ -479,9 +490,21 @@ def unit_tests(script, args):
         results.append(Result("unit_" + unit, False, "no PASS or FAIL line, see %s" % log, seconds))
     elif code != 0 and all(result.passed for result in results):
         results.append(Result("unit_" + unit, False, "exit code %d, see %s" % (code, log), seconds))
-    if args.coverage and not glob.glob(os.path.join(COVERAGE, "data", "unit_%s_*.dat" % unit)):
+    if args.coverage and not own_coverage(unit):
         results.append(Result("unit_" + unit, False, "no coverage data, see %s" % log, seconds))
     return results
+
+
+# The data of lbist_system also matches unit_lbist_*, so a file belongs to the
+# script with the longest name that prefixes it.
+def own_coverage(unit):
+    names = [unit_name(script) for script in unit_scripts()] + [unit]
+    owned = []
+    for path in glob.glob(os.path.join(COVERAGE, "data", "unit_%s_*.dat" % unit)):
+        stem = os.path.basename(path)[len("unit_"):]
+        if max((name for name in names if stem.startswith(name + "_")), key=len) == unit:
+            owned.append(path)
+    return owned
 
 
 # dv/mbist/run.sh reads its job limit from this file before each simulation.
@@ -610,12 +633,7 @@ def main():
     directed = [(test, m, seed) for test in DIRECTED for m in builds
                 for seed in directed_seeds(test, args)
                 if selected(directed_name(test, m, seed), args.filter)]
-    # The logic BIST controller's and the memory BIST's testbenches follow the unit protocol.
-    units = sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "run.sh")))
-    units += [os.path.join(ROOT, "dv", "lbist", "run.sh"),
-              os.path.join(ROOT, "dv", "lbist", "system", "run.sh"),
-              os.path.join(ROOT, "dv", "mbist", "run.sh")]
-    units = [script for script in units if selected(unit_name(script), args.filter)]
+    units = [script for script in unit_scripts() if selected(unit_name(script), args.filter)]
     model_files = glob.glob(os.path.join(ROOT, "dv", "model", "test_*.py")) + glob.glob(
         os.path.join(ROOT, "dv", "model", "*_test.py"))
     run_model = bool(model_files) and selected("model_pytest", args.filter)

@@ -42,3 +42,25 @@ lint_off -rule UNUSEDSIGNAL -file "*/gd_mb_regs.v" -match "*'pprot'*"
 
 // No reset of the memory BIST has a consumer that must be gated one clock early.
 lint_off -rule PINCONNECTEMPTY -file "*/gd_mbist.v" -match "*'rst_early_n'*"
+
+// ON-CHIP CLOCK CONTROLLER
+// Every unit includes the whole parameter file and uses a few of its constants.
+lint_off -rule UNUSEDPARAM -file "*/gd_occ_params.vh" -match "*"
+
+// The register map is word aligned and pprot is ignored.
+lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'paddr'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'pprot'*"
+
+// Every field of the clock controller sits in the low half word, and the reduced build has no
+// condition bits in the top byte lane.
+lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'pwdata'[31:*"
+lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'pstrb'[3:2]*"
+lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'apb_wmask'[15:*"
+
+// Neither the control nor the register reset, nor a pulse generator's reset, has a consumer that
+// must be gated one clock early.
+lint_off -rule PINCONNECTEMPTY -file "*/gd_occ.v" -match "*'rst_early_n'*"
+lint_off -rule PINCONNECTEMPTY -file "*/gd_occ_pulse.v" -match "*'rst_early_n'*"
+
+// The simulation model of the clock gate is the latch of the cell that synthesis puts in its place.
+lint_off -rule LATCH -file "*/gd_clk_gate.v" -match "*en_latch*"

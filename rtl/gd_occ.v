@@ -136,14 +136,14 @@ module gd_occ #(
   gd_occ_cond #(
       .NDOM(NDOM)
   ) u_cond (
-      .clk       (clk),
-      .rst_n     (ctl_rst_n),
-      .shift     (cond_shift),
-      .cond_si   (occ_cond_si),
-      .cond_so   (occ_cond_so),
-      .cfg_chain (cfg_chain),
-      .cfg_cond  (cfg_cond),
-      .cond_bits (cond_bits)
+      .clk      (clk),
+      .rst_n    (ctl_rst_n),
+      .shift    (cond_shift),
+      .cond_si  (occ_cond_si),
+      .cond_so  (occ_cond_so),
+      .cfg_chain(cfg_chain),
+      .cfg_cond (cfg_cond),
+      .cond_bits(cond_bits)
   );
 
   gd_occ_seq #(

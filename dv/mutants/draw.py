@@ -27,11 +27,16 @@ UNIT_TESTS = {
 TOP_TEST = "python3 dv/run_tests.py --m 4 -j 2 m4 random_clean_s4"
 LBIST_TEST = "LBIST_BUILDS=4 bash dv/lbist/run.sh m4"
 MBIST_TEST = "MBIST_BUILDS=reduced bash dv/mbist/run.sh"
-LIST_TESTS = {"rtl/gd_lbist.f": LBIST_TEST, "rtl/gd_mbist.f": MBIST_TEST}
+OCC_TEST = "OCC_BUILDS=2 bash dv/occ/run.sh"
+LIST_TESTS = {"rtl/gd_lbist.f": LBIST_TEST, "rtl/gd_mbist.f": MBIST_TEST, "rtl/gd_occ.f": OCC_TEST}
 
 # The testbenches replace the reduced build's storage array by a fault-injecting model, so no
 # simulation can see a fault in it.
 NOT_DRAWN = {"rtl/gd_mb_array.v"}
+
+# The cell instances that the clock wrappers take under SYNTHESIS are never simulated.
+NOT_SIMULATED = "SYNTHESIS"
+DIRECTIVE = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
 
 SKIP = re.compile(
     r"^\s*($|//|`|\.|\)|input\b|output\b|inout\b|wire\b|reg\b|logic\b|"
@@ -40,7 +45,8 @@ SKIP = re.compile(
     r"begin\b|end\b|endcase\b|default\s*:\s*;|else\s*(begin)?\s*$)")
 CONTROL = re.compile(
     r"\bif\s*\(|\bcase\s*\(|state|valid|ready|count|_cnt|ptr|pointer|occ|"
-    r"credit|room|full|empty|busy|open|stop|close|take|pend")
+    r"credit|room|full|empty|busy|open|stop|close|take|pend|"
+    r"fire|done|held|join|lost|slot|burst|settle|watchdog|_ack\b|_req\b")
 ASSIGN = re.compile(r"^\s*[\w\[\]:.+\-{}, ]+?\s*<=")
 
 
@@ -170,13 +176,33 @@ def shuffled(lines):
     return result.stdout.split("\n")[:-1]
 
 
+def simulated_lines(lines):
+    """Whether each line is compiled with NOT_SIMULATED undefined."""
+    frames = []
+    flags = []
+    for text in lines:
+        match = DIRECTIVE.match(text)
+        if match:
+            kind, name = match.groups()
+            if kind in ("ifdef", "ifndef"):
+                frames.append([name == NOT_SIMULATED, kind == "ifdef"])
+            elif frames and kind == "elsif":
+                frames[-1] = [name == NOT_SIMULATED, True]
+            elif frames and kind == "else":
+                frames[-1][1] = not frames[-1][1]
+            elif frames:
+                frames.pop()
+        flags.append(not any(named and defined for named, defined in frames))
+    return flags
+
+
 def candidates(files):
     control = []
     data = []
     for path in files:
-        for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
-            text = text.rstrip("\n")
-            if SKIP.match(text) or not faults(text):
+        lines = open(os.path.join(ROOT, path)).read().split("\n")
+        for number, (text, simulated) in enumerate(zip(lines, simulated_lines(lines)), 1):
+            if not simulated or SKIP.match(text) or not faults(text):
                 continue
             key = "%s:%d" % (path, number)
             (control if CONTROL.search(code_part(text)) else data).append(key)

@@ -154,10 +154,11 @@ fi
 # A mutant that does not elaborate in both builds of every top that lists its file is no kill.
 if [ $clean -eq 0 ]; then
   file=$(python3 -c 'import csv,sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1])) if r["id"] == sys.argv[2]))' "$table" "$id")
-  for top in gd_codec gd_lbist gd_mbist; do
+  for top in gd_codec gd_lbist gd_mbist gd_occ; do
     grep -qx "$file" "$copy/rtl/$top.f" || continue
     builds=("-GM=9" "-GM=4")
     [ $top = gd_mbist ] && builds=("-GNMEM=4 -GADDR_W=11" "-GNMEM=2 -GADDR_W=5")
+    [ $top = gd_occ ] && builds=("-GNDOM=4" "-GNDOM=2")
     for build in "${builds[@]}"; do
       name=$(echo "$build" | tr -d ' =G-')
       # shellcheck disable=SC2086

@@ -32,9 +32,9 @@ free_bytes() {
   df --output=avail -B1 "$out" | tail -1 | tr -d ' '
 }
 
-# The unmutated copies stay to the end and take about 1.9 GB. Each job holds
+# The unmutated copies stay to the end and take about 2.1 GB. Each job holds
 # one mutant copy at a time, of up to 600 MB for the memory BIST.
-need=$((${MUTANT_FREE_MB:-$((1900 + 600 * jobs))} * 1024 * 1024))
+need=$((${MUTANT_FREE_MB:-$((2100 + 600 * jobs))} * 1024 * 1024))
 free=$(free_bytes)
 echo "free space before the run: $free bytes"
 if [ "$free" -lt "$need" ]; then
