@@ -538,8 +538,8 @@ is reset by its first edges after the clock restarts. After any reset a
 generator starts a burst whenever it sees ``fire`` high with ``done`` low. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
 keep their values.
 
-A capture request that is high in the last cycle of the control reset was cut
-by it. In test mode it is acknowledged without a capture, with the
+A capture request that is high in the last cycle of the control reset and
+still high in t0 was cut by it. In test mode it is acknowledged without a capture, with the
 acknowledge high from cycle t0 + 1 until the request falls and L = 1, and ``ERR`` bit 5 reads 1 from t0 + 2, so a requester that was not
 reset completes its handshake and software sees that its capture was lost. A
 request that rises in t0 or later is captured as usual.

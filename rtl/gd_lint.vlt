@@ -64,3 +64,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/gd_occ_pulse.v" -match "*'rst_early_n'*"
 
 // The simulation model of the clock gate is the latch of the cell that synthesis puts in its place.
 lint_off -rule LATCH -file "*/gd_clk_gate.v" -match "*en_latch*"
+
+// The mode, cut-request and event flops of the sequencer load during the control reset, so its
+// synchronized reset is a synchronous reset there and the asynchronous reset of the other flops.
+lint_off -rule SYNCASYNCNET -file "*/gd_occ_seq.v" -match "*'rst_n'*"

@@ -37,13 +37,14 @@ module gd_occ #(
   `include "gd_occ_params.vh"
 
   // RESETS
+  wire ctl_rst_early_n;
   wire ctl_rst_n;
   wire reg_rst_n;
 
   gd_rst_sync u_ctl_rst (
       .clk        (clk),
       .rst_in_n   (rst_n),
-      .rst_early_n(),
+      .rst_early_n(ctl_rst_early_n),
       .rst_out_n  (ctl_rst_n)
   );
 
@@ -151,6 +152,7 @@ module gd_occ #(
   ) u_seq (
       .clk            (clk),
       .rst_n          (ctl_rst_n),
+      .rst_early_n    (ctl_rst_early_n),
       .test_mode      (test_mode),
       .occ_capture_req(occ_capture_req),
       .occ_capture_ack(occ_capture_ack),
