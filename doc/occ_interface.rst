@@ -270,11 +270,13 @@ Order
 Within a domain the slots run in bit order. In staggered order each burst ends
 before the next domain's burst starts, except for the late pulses of a domain
 lost in its burst. In together order the slow domains
-pulse at the same ``clk`` edges, and the pulses of different at-speed domains
-have no specified order, because each ``fire`` crosses at its own clock's
-phase. The model predicts the set of pulses of each domain. A flop that
-captures data from another domain in a together capture is unknown, and tests
-and logic BIST programs mask it. Staggered order is the way to test paths
+pulse at the same ``clk`` edges, so a flop of one slow domain that captures
+from another slow domain takes the value from before that edge. The pulses of
+an at-speed domain have no specified order against those of any other domain,
+slow or at speed, because each ``fire`` crosses at its own clock's phase. The
+model predicts the set of pulses of each domain. A flop that captures data
+from another domain in a together capture that has an at-speed domain among
+the two is unknown, and tests and logic BIST programs mask it. Staggered order is the way to test paths
 between domains.
 
 Return to low
@@ -326,7 +328,10 @@ same way, counted from its own capture point. With the full build's reset settin
 at speed, bits 0011, P = Q = 4) and every domain at 100 MHz, R = 3.6, L is 37
 to 40 in together order and 121 to 133 in staggered order in simulation, and
 at most 45 and 153 in silicon. The return to low then ends at most 8 cycles
-after A in simulation and 13 in silicon.
+after A in simulation and 13 in silicon. In general the return of the last
+at-speed burst ends at most ⌊3R⌋ + 2 − Q cycles after A in simulation and
+⌊4R⌋ + 3 − Q in silicon, so a capture requested sooner than that after the
+previous acknowledge waits for it.
 
 Condition chain
 ---------------

@@ -23,7 +23,7 @@ LATENCY_MAX = 0xFFFF
 # ERRORS
 ERR_LOST = 0
 ERR_MISSION = 4
-ERR_WITHDRAWN = 5
+ERR_REQUEST = 5
 ERR_SHIFT = 6
 ERR_MODE = 7
 
@@ -61,7 +61,6 @@ MASK_WRITE = 1 << 6
 JOIN = "join"
 SERVICE = "service"
 HELD = "held"
-IDLE_MISSION = "none"
 
 
 class ModelError(Exception):
@@ -80,6 +79,11 @@ def ratio_floor(k, period):
 def burst_bounds(period):
     """x - s of an at-speed burst: simulation min, max and silicon max."""
     return ratio_floor(7, period) + 2, ratio_floor(8, period) + 2, ratio_floor(9, period) + 3
+
+
+def watchdog_minimum(period):
+    """Smallest watchdog limit N that never loses a domain whose clock runs at this period."""
+    return ratio_floor(9, period) + 3
 
 
 def return_bounds(period):
@@ -169,6 +173,11 @@ class Clock:
         """Make one more transition, then stop."""
         self.stop_after = (self.next_time, self.level ^ 1, delay)
 
+    def stops_between(self, begin, end):
+        """True when the clock makes no transition for longer than its half period in the span."""
+        times = [time for time, _ in self.transitions if begin <= time < end] + [self.next_time]
+        return any(later - earlier > self.half for earlier, later in zip(times, times[1:]))
+
     def falling_after(self, time):
         index = bisect.bisect_right(self.falls, time)
         return self.falls[index] if index < len(self.falls) else None
@@ -218,6 +227,7 @@ class Seq:
         self.count = 0
         self.q = None
         self.withdrawn = False
+        self.cut = 0  # request high in the last cycle of the control reset
         self.ack = 0
         self.ack_cycle = None
         self.latency = 0
@@ -336,6 +346,7 @@ class Occ:
         self.bursts = []
         self.open_burst = [None] * ndom
         self.armed_stop = [None] * ndom
+        self.reset_stop = [None] * ndom  # (level, restart delay) at the next rst_n fall
         self.captures = []
 
     # EVENTS
@@ -379,6 +390,9 @@ class Occ:
         # The two edges after the first edge that samples rst_n low may pass or not.
         if gen.known and gen.sync[0] == 1 and not pins.rst_n:
             gen.optional = 2
+            if self.reset_stop[d] is not None:
+                self._stop_now(d, cycle, *self.reset_stop[d])
+                self.reset_stop[d] = None
         gen.sync = [pins.rst_n, gen.sync[0], gen.sync[1]]
         if gen.sync[2] == 0:
             if not gen.known and self.pulse_known_at[d] is None:
@@ -441,15 +455,21 @@ class Occ:
             armed["active"] = True
         if armed["active"] and count == armed["slot"] + 1:
             self.armed_stop[d] = None
-            level = armed["level"]
-            self.event(cycle, f"clock {d} stops {'high' if level else 'low'}", "stop", d)
-            if level:
-                self.clocks[d].hold(armed["delay"])
-            else:
-                self.clocks[d].hold_after_next(armed["delay"])
+            self._stop_now(d, cycle, armed["level"], armed["delay"])
+
+    def _stop_now(self, d, cycle, level, delay):
+        # called at a rising edge, so a stop low waits for the next fall
+        self.event(cycle, f"clock {d} stops {'high' if level else 'low'}", "stop", d)
+        if level:
+            self.clocks[d].hold(delay)
+        else:
+            self.clocks[d].hold_after_next(delay)
 
     def arm_stop(self, d, slot, level, delay):
         self.armed_stop[d] = {"slot": slot, "level": level, "delay": delay, "active": False}
+
+    def arm_reset_stop(self, d, level, delay):
+        self.reset_stop[d] = (level, delay)
 
     # ONE CLK CYCLE
     def step(self, pins):
@@ -488,8 +508,12 @@ class Occ:
             reg_events, slow = self._seq_cycle(t, pins, ctl_reset)
         else:
             reg_events, slow = {}, [False] * self.ndom
+
+        # Drop slow pulses at the end of the cycle before the control reset. The slow gates
+        # close a cycle ahead of the scan enables while the sequencer still runs.
+        closing = t >= 2 and self.pins[t - 2].rst_n == 0
         for d in range(self.ndom):
-            if slow[d]:
+            if slow[d] and not closing:
                 self.slow_pulses[d].append(t)
         self._regs_cycle(t, pins, reg_reset, reg_events)
 
@@ -572,6 +596,7 @@ class Occ:
         if ctl_reset:
             seq.mode = seq.mode_sync[1]
             seq.mode_sync = [pins.test_mode, seq.mode_sync[0]]
+            seq.cut = pins.req
             self._sample_seen(seq, t)
             return events, slow
 
@@ -617,8 +642,7 @@ class Occ:
 
     def _mission_cycle(self, t, pins, now, seq):
         err = 0
-        for d in range(self.ndom):
-            seq.svc[d] = IDLE_MISSION
+        seq.cut = 0
         if pins.shift:
             err |= 1 << ERR_SHIFT
         if now.phase in ("shift", "idle"):
@@ -642,8 +666,23 @@ class Occ:
         ndom = self.ndom
         err = 0
 
+        # request cut by the control reset, still high in the first cycle after it
+        cut = now.cut and pins.req
+        in_shift = now.phase == "shift" and not cut
+        if now.cut:
+            seq.cut = 0
+        if cut:
+            seq.ack = 1
+            seq.ack_cycle = t + 1
+            seq.latency = 1
+            seq.busy = 1
+            seq.phase = "ack"
+            err |= 1 << ERR_REQUEST
+            self.event(t, "request cut by reset", "cut_request", t)
+
         # shift
-        shift_cycle = now.phase == "shift" and not pins.req and pins.shift
+        joining = JOIN in now.svc
+        shift_cycle = in_shift and not joining and not pins.req and pins.shift
         if pins.shift and not shift_cycle:
             err |= 1 << ERR_SHIFT
         if shift_cycle:
@@ -655,12 +694,16 @@ class Occ:
 
         # capture start
         start = False
-        if now.phase == "shift" and pins.req:
+        if in_shift and pins.req:
             if now.q is None:
                 seq.q = t
             handshakes_low = all(now.svc[d] == HELD or (not now.fire[d] and not done_seen[d])
                                  for d in range(ndom))
-            start = handshakes_low and JOIN not in now.svc
+            start = handshakes_low and not joining
+        elif in_shift and now.q is not None:
+            seq.q = None
+            err |= 1 << ERR_REQUEST
+            self.event(t, "request lost before its capture", "lost_request", t)
 
         # service and watchdog
         for d in range(ndom):
@@ -670,7 +713,7 @@ class Occ:
             if now.svc[d] == HELD:
                 if now.fire[d] and done_seen[d]:
                     seq.fire[d] = 0
-                if (now.phase == "shift" and not start and not now.fire[d] and not done_seen[d]
+                if (in_shift and not start and not now.fire[d] and not done_seen[d]
                         and closed_seen[d]):
                     seq.svc[d] = SERVICE
                     seq.scan[d] = 1
@@ -709,7 +752,7 @@ class Occ:
         # capture phases
         if now.phase in ("pre", "burst", "post") and not pins.req and not now.withdrawn:
             seq.withdrawn = True
-            err |= 1 << ERR_WITHDRAWN
+            err |= 1 << ERR_REQUEST
             self.event(t, "request withdrawn", "withdrawn", t)
 
         if now.phase == "pre":

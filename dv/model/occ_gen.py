@@ -27,8 +27,8 @@ STEP_KEYS = {
     "read": {"reg", "addr"},
     "shift": {"count", "si"},
     "capture": {"drop_after_ack", "withdraw_after", "shift_at", "apb", "timeout"},
-    "reset": {"pin", "cycles", "shift", "si", "test_mode", "req", "apb"},
-    "reset_at": {"pin", "cycles", "domain", "slot", "phase", "drop_after_ack", "apb", "timeout"},
+    "reset": {"pin", "cycles", "shift", "shift_at", "si", "test_mode", "req", "apb"},
+    "reset_at": {"pin", "cycles", "domain", "slot", "phase", "drop_after_ack", "hold_req", "apb", "timeout"},
     "test_mode": {"value"},
     "stop_clock": {"domain", "at", "slot", "level", "for_ps"},
     "random": {"count"},
@@ -218,6 +218,8 @@ class Writer:
             rises = [time for time, level in clock.transitions if level == 1 and begin <= time < end]
             if initial:
                 rises = [time for time, level in clock.transitions if level == 1 and time < end]
+            elif clock.stops_between(begin, end):
+                continue
             if (initial or rises) and len(rises) < 4:
                 raise CaseError(f"rst_n low for {len(rises)} edges of domain {d}")
 
@@ -225,6 +227,7 @@ class Writer:
         pins = RESET_PINS[step["pin"]]
         schedule = self.apb_schedule(step.get("apb"))
         bits = self.si_bits(step.get("si", "0"), step["cycles"])
+        shift_at = set(step.get("shift_at", []))
         first = self.t
         if "test_mode" in step:
             if "rst_n" not in pins:
@@ -233,8 +236,8 @@ class Writer:
         for offset in range(step["cycles"]):
             levels = {pin: 0 for pin in pins}
             levels.update(schedule.get(offset, {}))
-            self.drive(req=step.get("req", 0), shift=step.get("shift", 0), si=bits[offset] * step.get("shift", 0),
-                       **levels)
+            shift = int(bool(step.get("shift", 0)) or offset in shift_at)
+            self.drive(req=step.get("req", 0), shift=shift, si=bits[offset] * shift, **levels)
         if "rst_n" in pins:
             self.check_reset_edges(first, self.t)
         for offset in range(step["cycles"], max(schedule, default=-1) + 1):
@@ -268,16 +271,17 @@ class Writer:
             raise CaseError(f"phase {step['phase']} falls before the step")
         ends = low + step["cycles"]
         control = "rst_n" in pins
+        hold = step.get("hold_req", 0)
         drop = step.get("drop_after_ack", 0)
         offset = 0
         requesting = True
         ack = None
         while True:
-            if requesting and not control and ack is None:
+            if requesting and (hold or not control) and ack is None:
                 ack = self.wait_ack(start, offset, step.get("timeout", TIMEOUT))
             if ack is not None and self.t >= ack + 1 + drop:
                 requesting = False
-            if control and self.t >= low:
+            if control and not hold and self.t >= low:
                 requesting = False
             if self.t >= ends and not requesting and offset > max(schedule, default=-1):
                 break
@@ -302,6 +306,9 @@ class Writer:
             raise CaseError(f"for_ps {delay} is not a positive multiple of 10")
         if step["at"] == "burst":
             self.model.arm_stop(d, step.get("slot", 1), level, delay)
+            return
+        if step["at"] == "reset":
+            self.model.arm_reset_stop(d, level, delay)
             return
         if step["at"] < occ.clk_edge(self.t):
             raise CaseError(f"stop at {step['at']} ps is in the past")

@@ -44,6 +44,16 @@ def lost(writer):
     return writer.model.notes_of("lost")
 
 
+def released(writer):
+    """First cycle t0 out of the last control reset."""
+    low = max(t for t, (pins, _) in enumerate(writer.rows) if not pins.rst_n)
+    return low + 4
+
+
+def acks_out(writer, first, last):
+    return [writer.rows[t][1].ack for t in range(first, last + 1)]
+
+
 # LATENCY BOUNDS
 def test_bounds_of_the_latency_section():
     slowest = [(0, SLOWEST)] * 4
@@ -122,6 +132,21 @@ def test_back_to_back_wait_counts_in_latency():
 
 
 # WATCHDOG
+def test_watchdog_minimum_at_100_mhz():
+    assert occ.watchdog_minimum(SLOWEST) == 35
+    assert occ.watchdog_minimum(1000) == 6
+
+
+def test_watchdog_minimum_loses_no_running_clock():
+    limit = occ.watchdog_minimum(SLOWEST)
+    for first in range(5, SLOWEST, 370):
+        steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "LIMIT", "data": limit},
+                 {"op": "capture"}, {"op": "capture", "drop_after_ack": 3}]
+        writer = run(steps, [clock(SLOWEST, first), clock(SLOWEST, (first + 4990) % SLOWEST)])
+        assert not lost(writer)
+        assert len(acks(writer)) == 2
+
+
 def test_lost_in_burst_at_the_limit():
     steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "LIMIT", "data": 20},
              {"op": "stop_clock", "domain": 2, "at": "burst", "slot": 1, "level": 1, "for_ps": "forever"},
@@ -192,6 +217,29 @@ def test_mission_mode_acknowledges_at_once():
         assert edges == source and not skips
 
 
+def test_mission_mode_domains_stay_joining():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "shift", "count": 3}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)], ndom=2, test_mode=0)
+    error, status = read(writer, "STATUS")
+    assert status == 0b11 << 8
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_SHIFT
+    assert not any(writer.model.slow_pulses)
+
+
+@pytest.mark.parametrize("offset, mode", [(0, 0), (1, 1)])
+def test_mode_is_the_pin_before_t0_minus_2(offset, mode):
+    # offset 0 changes the pin in the first cycle with rst_n high, t0 - 3
+    steps = [{"op": "idle", "cycles": 30}, {"op": "reset", "pin": "rst_n", "cycles": 6}]
+    steps += [{"op": "idle", "cycles": offset}, {"op": "test_mode", "value": 0}, {"op": "idle", "cycles": 8}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    t0 = released(writer)
+    changed = max(t for t, (pins, _) in enumerate(writer.rows) if pins.test_mode) + 1
+    assert changed == t0 - 3 + offset
+    assert read(writer, "STATUS")[1] & 1 == mode
+    mismatch = [cycle for cycle, bit in writer.model.notes_of("error") if bit == occ.ERR_MODE]
+    assert (mismatch[:1] == [t0]) == (mode == 1)
+
+
 def test_mode_follows_the_pin_at_reset_release():
     steps = [{"op": "idle", "cycles": 30}, {"op": "reset", "pin": "rst_n", "cycles": 6, "test_mode": 0},
              {"op": "idle", "cycles": 10}]
@@ -202,14 +250,132 @@ def test_mode_follows_the_pin_at_reset_release():
     assert read(writer, "ERR")[1] == 1 << occ.ERR_MODE
 
 
+def test_shift_while_joining_passes_nothing():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "reset", "pin": "rst_n", "cycles": 16, "shift": 1, "si": "1"},
+             {"op": "shift", "count": 20, "si": "1"}]
+    writer = run(steps, [clock(SLOWEST, 15), clock(2000, 105)], tail=0)
+    model = writer.model
+    t0 = released(writer)
+    joined = max(cycle for cycle, _ in model.notes_of("join"))
+    assert joined > t0 + 5
+    shift_errors = [cycle for cycle, bit in model.notes_of("error") if bit == occ.ERR_SHIFT]
+    assert shift_errors == list(range(t0, joined + 1))
+    for d in range(2):
+        assert not [t for t in model.slow_pulses[d] if t0 - 3 <= t <= joined]
+        assert [t for t in model.slow_pulses[d] if t > joined] == list(range(joined + 1, len(writer.rows)))
+    # the chain takes exactly the shifts after the last join
+    shifts = len(writer.rows) - joined - 1
+    assert 0 < shifts < 8
+    assert model.seq.chain == ((1 << shifts) - 1) << (8 - shifts)
+
+
+def test_request_lost_while_the_capture_waits():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "capture"}, {"op": "capture", "withdraw_after": 2},
+             {"op": "capture"}]
+    writer = run(steps, [clock(SLOWEST, 15), clock(SLOWEST, 5005)])
+    model = writer.model
+    first, second = model.captures
+    [(lost_at, _)] = model.notes_of("lost_request")
+    assert first["A"] + 2 < lost_at < second["r"]
+    assert writer.rows[lost_at][0].req == 0 and writer.rows[lost_at - 1][0].req == 1
+    assert second["q"] == lost_at + 1
+    assert acks(writer)[-1] == (second["A"], second["A"] - lost_at - 1)
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_REQUEST
+    assert read(writer, "CAPTURES")[1] == 2
+
+
 def test_withdrawn_request_and_stray_shift():
     steps = [{"op": "idle", "cycles": 40}, {"op": "capture", "withdraw_after": 3, "shift_at": [1]},
              {"op": "idle", "cycles": 80}]
     writer = run(steps, [clock(3000, 15), clock(2000, 105)])
     capture = writer.model.captures[0]
     assert capture.get("withdrawn") and not acks(writer)
-    assert read(writer, "ERR")[1] == 1 << occ.ERR_WITHDRAWN | 1 << occ.ERR_SHIFT
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_REQUEST | 1 << occ.ERR_SHIFT
     assert read(writer, "CAPTURES")[1] == 0
+
+
+@pytest.mark.parametrize("offset, passes", [(0, True), (1, True), (2, False)])
+def test_last_slow_pulse_before_a_control_reset(offset, passes):
+    steps = [{"op": "idle", "cycles": 40}, {"op": "shift", "count": 4},
+             {"op": "reset", "pin": "rst_n", "cycles": 8, "shift_at": [offset]}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    model = writer.model
+    fall = min(t for t, (pins, _) in enumerate(writer.rows) if t > 40 and not pins.rst_n)
+    for d in range(2):
+        assert (fall + offset in model.slow_pulses[d]) == passes
+        assert max(model.slow_pulses[d]) == (fall + offset if passes else fall - 1)
+    writer.step_idle({"cycles": 30})
+    assert read(writer, "ERR")[1] == 0
+
+
+def test_event_of_the_last_cycle_before_a_control_reset_is_recorded():
+    steps = [{"op": "idle", "cycles": 40},
+             {"op": "reset", "pin": "rst_n", "cycles": 8, "shift_at": [2], "req": 1}, {"op": "idle", "cycles": 30}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    fall = min(t for t, (pins, _) in enumerate(writer.rows) if t > 40 and not pins.rst_n)
+    assert (fall + 2, occ.ERR_SHIFT) in writer.model.notes_of("error")
+    assert read(writer, "ERR")[1] >> occ.ERR_SHIFT & 1
+
+
+def test_request_cut_by_a_control_reset():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "capture"}, {"op": "reset", "pin": "rst_n", "cycles": 8},
+             {"op": "idle", "cycles": 2},
+             {"op": "capture", "drop_after_ack": 3, "apb": [{"at": 0, "reg": "ERR"}, {"at": 2, "reg": "ERR"}]}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    model = writer.model
+    t0 = released(writer)
+    assert writer.rows[t0 - 1][0].req == 1
+    assert acks(writer)[-1] == (t0 + 1, 1)
+    assert acks_out(writer, t0 - 1, t0 + 6) == [0, 0, 1, 1, 1, 1, 1, 0]
+    assert (writer.rows[t0][1].prdata, writer.rows[t0 + 2][1].prdata) == (0, 1 << occ.ERR_REQUEST)
+    assert len(model.captures) == 1
+    assert read(writer, "CAPTURES")[1] == 2
+    assert read(writer, "LATENCY")[1] == 1
+
+    # the next request is captured once every domain has joined
+    writer.step_capture({})
+    assert len(model.captures) == 2
+    assert model.captures[-1]["r"] > max(cycle for cycle, _ in model.notes_of("join"))
+
+
+def test_request_rising_in_t0_is_captured():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "reset", "pin": "rst_n", "cycles": 8},
+             {"op": "idle", "cycles": 3}, {"op": "capture"}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)])
+    t0 = released(writer)
+    [capture] = writer.model.captures
+    assert capture["q"] == t0 and capture["L"] > 1
+    assert not writer.model.notes_of("cut_request")
+    assert read(writer, "ERR")[1] == 0
+
+
+def test_mission_request_held_through_a_reset():
+    steps = [{"op": "idle", "cycles": 40}, {"op": "reset", "pin": "rst_n", "cycles": 8},
+             {"op": "idle", "cycles": 2}, {"op": "capture"}]
+    writer = run(steps, [clock(3000, 15), clock(2000, 105)], test_mode=0)
+    t0 = released(writer)
+    assert acks(writer) == [(t0 + 1, 1)]
+    assert read(writer, "ERR")[1] == 1 << occ.ERR_MISSION
+
+
+# PULSE GENERATOR
+def test_generator_reset_by_its_first_edges_after_a_restart():
+    steps = [{"op": "idle", "cycles": 30},
+             {"op": "stop_clock", "domain": 1, "at": "reset", "level": 1, "for_ps": 80000},
+             {"op": "reset", "pin": "rst_n", "cycles": 6}, {"op": "idle", "cycles": 8}, {"op": "capture"}]
+    writer = run(steps, [clock(1800, 605), clock(4200, 2105)])
+    model = writer.model
+    [(stop, _)] = model.notes_of("stop")
+    assert writer.rows[stop][0].rst_n == 0 and writer.rows[stop - 1][0].rst_n == 1
+    # the domain joins on the closed level it kept while stopped
+    joins = [cycle for cycle, domain in model.notes_of("join") if domain == 1]
+    assert joins[-1] == released(writer) + 2
+    restart = occ.clk_edge(stop) + 80000
+    rises = [time for time, level in model.clocks[1].transitions if level and time > restart]
+    [burst] = [burst for burst in model.bursts if burst.domain == 1 and burst.edges[0] > restart]
+    # reset after edge 2, out of reset after edge 3, fire seen at edge 5
+    assert burst.edges[0] == rises[5]
+    assert len(burst.edges) == 6 and not lost(writer)
 
 
 # REGISTERS
@@ -223,6 +389,20 @@ def test_register_reset_values(ndom):
     }
     for name, value in expected.items():
         assert read(writer, name) == (0, value), name
+
+
+def test_latency_saturates():
+    writer = run([{"op": "idle", "cycles": 40}], [clock(3000, 15), clock(2000, 105)])
+    model = writer.model
+    model.pending_events[model.t] = {"ack": 70000}
+    writer.step_idle({"cycles": 1})
+    assert read(writer, "LATENCY") == (0, 0xFFFF)
+
+
+def test_irq_enable_bits_in_the_reduced_build():
+    writer = run([{"op": "idle", "cycles": 10}], [clock(3000, 15), clock(2000, 105)])
+    assert write(writer, "IRQ_EN", 0xFFFF) == 0
+    assert read(writer, "IRQ_EN") == (0, 0xFF)
 
 
 def test_register_access_rules():
@@ -331,7 +511,7 @@ def case_files():
 
 def test_cases_are_many_and_cover_both_builds():
     files = case_files()
-    assert 40 <= len(files) <= 60
+    assert 60 <= len(files) <= 80
     builds = {json.load(open(path))["ndom"] for path in files}
     assert builds == {2, 4}
 

@@ -101,6 +101,9 @@ module gd_occ_chk #(
     logic                 reset_since_fire_q;
     logic                 fire_clk_q;
     logic                 blind;
+    logic                 open_clk_q;
+    logic                 scan_clk_q;
+    logic                 mode_clk_q;
 
     // The latched enables of the behavioural gates are read by name.
     assign fast_open   = g_dom[d].u_clkout.u_fast_gate.en_latch;
@@ -120,10 +123,19 @@ module gd_occ_chk #(
     a_gates_exclusive_dom :
     assert property (@(edge dom_clk_in[d]) disable iff (!known) !(fast_open && slow_open));
 
-    // The scan enable is a flop on clk, so a change at an edge is seen one edge later.
+    // The scan enable is a flop on clk, so a change at an edge is seen one edge later. The
+    // previous cycle is kept in explicit flops, because Verilator gives wrong results for |=> and
+    // $stable on signals declared inside a generate loop. A change of test_mode outside a reset
+    // is not protected.
+    always @(posedge clk) begin
+      open_clk_q <= fast_open || slow_open;
+      scan_clk_q <= dom_scan_en[d];
+      mode_clk_q <= test_mode;
+    end
+
     a_scan_en_stable_open :
     assert property (@(posedge clk) disable iff (!known || !ctl_rst_n)
-        fast_open || slow_open |=> $stable(dom_scan_en[d]));
+        open_clk_q && test_mode == mode_clk_q |-> dom_scan_en[d] == scan_clk_q);
 
     // SLOT REFERENCE
     // Edge n of the domain clock after fire rises is edge_now == n. The reference keeps counting
