@@ -44,6 +44,7 @@ class Faults:
             else:
                 self.stuck0 |= 1 << chain
         self.flips = {}
+        self.flip_list = list(flips)
         for pattern, cycle, chain in flips:
             key = (pattern, cycle)
             self.flips[key] = self.flips.get(key, 0) ^ (1 << chain)
@@ -76,7 +77,8 @@ class Entry:
 
 
 class Codec:
-    def __init__(self, m, streams, faults=None, latency=2, drain=0, max_cycles=400000, log=True, final=True):
+    def __init__(self, m, streams, faults=None, latency=2, drain=0, max_cycles=400000, log=True, final=True,
+                 capture=None):
         self.m = m
         self.field = gf.Field(m)
         self.streams = streams
@@ -87,6 +89,8 @@ class Codec:
         self.log = log
         self.final = final
         self.slot_words = {}
+        # Optional occ_capture.Capture: the response comes from the clock controller's pulses.
+        self.capture = capture
 
     def event(self, t, text):
         if self.log:
@@ -147,6 +151,7 @@ class Codec:
         self.pushes = []
         self.stream_info = []
         self.captures = []
+        self.capture_pulses = []
         self.format_changes = []
         self.next_item = {}
         self.samples = []
@@ -305,6 +310,11 @@ class Codec:
                     if len(loads) != mode_s.length:
                         raise ModelError("capture with %d loads" % len(loads))
                     unload = {"number": number, "loads": loads, "masked": next_mask, "n": mode_s.n}
+                    if self.capture is not None:
+                        rows, unknown, pulses = self.capture.apply(loads, None, mode_s.n, mode_s.length)
+                        unload["responses"] = rows
+                        unload["unknown"] = unknown
+                        self.capture_pulses.append(pulses)
                     pend = True
                     pat_open = False
                     cnt = 0
@@ -536,7 +546,14 @@ class Codec:
     def observe(self, unload, k):
         n = unload["n"]
         full = (1 << n) - 1
-        good = capture_response(unload["loads"], k, n)
+        if "responses" in unload:
+            good = unload["responses"][k]
+            unknown = unload["unknown"][k] & full & ~unload["masked"]
+            if unknown:
+                raise ModelError("pattern %d unload cycle %d: chains 0x%x are unknown after the capture and not masked"
+                                 % (unload["number"], k, unknown))
+        else:
+            good = capture_response(unload["loads"], k, n)
         faults = self.faults
         observed = (good & ~faults.stuck0) | faults.stuck1
         observed ^= faults.flips.get((unload["number"], k), 0)

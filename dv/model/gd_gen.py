@@ -16,6 +16,9 @@ A case file is one JSON object:
     streams     list of streams, run back to back in order
     chains      list of chain faults, see below
     expect      optional checks on the model's own prediction, see below
+    capture     optional capture through the on-chip clock controller, the keys of
+                occ_capture.Capture; a stream window may then be "bound", the
+                smallest window that its latency bound allows
 
 A stream:
 
@@ -85,7 +88,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model import compress, gf  # noqa: E402
+from model import compress, gf, occ_capture  # noqa: E402
 from model.codec import DIAG_INTERVAL, LOG_DEPTH, SYND_DEPTH, Codec, Faults, ModelError, StreamPlan  # noqa: E402
 from model.stream import Mode, StreamBuilder, field_bits  # noqa: E402
 
@@ -453,12 +456,21 @@ def generate(case, folder):
     latency = case.get("latency", 2)
     drain = case.get("drain", 0)
     builder = CaseBuilder(case)
+    capture = occ_capture.from_case(case, (1 << m) - 1)
+    if capture is not None:
+        for spec in case["streams"]:
+            if spec["mode"].get("window") == "bound":
+                spec["mode"]["window"] = capture.window_bound(spec["mode"]["l"] * spec["mode"].get("cadence", 1))
     plans = [builder.stream(spec) for spec in case["streams"]]
     faults, chain_items = expand_faults(case, random.Random(case.get("seed", 1) + 7))
+    if capture is not None and capture.cond_chain is not None:
+        for pattern, cycle, chain in faults.flip_list:
+            if chain == capture.cond_chain and cycle >= min(p.mode.length for p in plans) - occ_capture.COND_CELLS:
+                raise ModelError("flip of chain %d cycle %d lands in the condition chain" % (chain, cycle))
 
-    first = Codec(m, plans, faults, latency, drain, log=False, final=False).run()
+    first = Codec(m, plans, faults, latency, drain, log=False, final=False, capture=capture).run()
     fill_expected(plans, first.slot_words)
-    model = Codec(m, plans, faults, latency, drain).run()
+    model = Codec(m, plans, faults, latency, drain, capture=capture).run()
     if [s["cycle"] for s in first.shifts] != [s["cycle"] for s in model.shifts]:
         raise ModelError("expected-word values changed the schedule")
     check_records(model, m)
@@ -520,7 +532,17 @@ def generate(case, folder):
     if expect.get("overflow") == "sum" and overflow == 0:
         raise ModelError("case meant to exceed the record rate never can")
 
+    if capture is not None:
+        begins = [begin for begin, _, _ in model.captures]
+        needed = capture.window_needed(begins)
+        for plan in plans:
+            if plan.mode.window < needed:
+                raise ModelError("window %d is below %d, the clock controller's bound" % (plan.mode.window, needed))
+        report.append("clock controller: window needed %d, pulses per capture %s" % (needed, model.capture_pulses))
+
     write_files(folder, case, model, plans, chain_items, overflow, latency, drain, report)
+    if capture is not None:
+        capture.write_files(folder, model.capture_pulses, begins)
     return model
 
 

@@ -76,6 +76,8 @@ def write_case(case, result, folder, after=0):
                              ("RESULT", "FAILS", "FIRST_SIG0", "FIRST_SIG1", "LAST_SIG0", "LAST_SIG1", "ERR")]
     values += [len(result.shifts), len(result.requests)]
     write_lines(os.path.join(folder, "result.hex"), [f"{value:08x}" for value in values])
+    if case.capture is not None:
+        case.capture.write_files(folder, result.capture_pulses, [begin for begin, _ in result.captures])
 
     # Registers written by the run's compares and first timeout, for runs cut by a controller reset
     names = ("RESULT", "FAILS", "FIRST_SIG0", "FIRST_SIG1", "LAST_SIG0", "LAST_SIG1", "ERR")

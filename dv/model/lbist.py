@@ -6,6 +6,8 @@ from collections import deque
 
 import numpy as np
 
+from . import occ_capture
+
 # BUILD AND SPECIFICATION CONSTANTS
 POLY_LOW = 0x1B  # x^64 + x^4 + x^3 + x + 1
 MASK64 = (1 << 64) - 1
@@ -230,7 +232,7 @@ class Faults:
 class Chains:
     """Row k holds, for every chain, the bit that leaves at unload cycle k."""
 
-    def __init__(self, chains, n, length, faults=None):
+    def __init__(self, chains, n, length, faults=None, capture=None):
         self.all = (1 << chains) - 1
         self.active = (1 << n) - 1
         self.n = n
@@ -244,6 +246,12 @@ class Chains:
                 if (5 * j + 3 * r) % 7 == 0:
                     self.response[r] |= 1 << j
 
+        # Optional occ_capture.Capture, with the cells it leaves unknown
+        self.capture_with = capture
+        self.unknown_rows = deque([0] * length)
+        self.capture_x = 0  # unknown capture cells at the tail of the last shift
+        self.pulses = []
+
     def rotate(self, row, amount):
         # bit j takes bit (j + amount) mod n
         amount %= self.n
@@ -252,6 +260,14 @@ class Chains:
         return ((row >> amount) | (row << (self.n - amount))) & self.active
 
     def capture(self):
+        if self.capture_with is not None:
+            rows, unknown, pulses = self.capture_with.apply(list(self.rows), list(self.unknown_rows), self.n,
+                                                            self.length)
+            self.rows = deque(rows)
+            self.unknown_rows = deque(unknown)
+            self.pulses.append(pulses)
+            self.since_capture = 0
+            return
         captured = deque()
         for k, row in enumerate(self.rows):
             row &= self.active
@@ -263,6 +279,9 @@ class Chains:
         """Returns the tail values and the chains whose tail is unknown."""
         tail = self.rows.popleft()
         self.rows.append(scan_in)
+        if self.capture_with is not None:
+            self.capture_x = self.unknown_rows.popleft()
+            self.unknown_rows.append(0)
         unknown = self.faults.x_chains | (self.all & ~self.active)
         if self.since_capture is not None:
             unknown |= self.faults.x_cells.get(self.since_capture, 0)
@@ -332,6 +351,9 @@ class PhaseData:
             masked = masked_chains(self.settings, self.n, self.length, self.unload_cycle, self.all)
             if unknown & ~masked:
                 self.unknown = True
+            if self.chains.capture_x & ~masked:
+                raise ModelError(f"unload cycle {self.unload_cycle}: chains 0x{self.chains.capture_x & ~masked:x} "
+                                 "are unknown after the capture and not masked")
             self.signature = misr_step(self.signature, self.build.compactor.word(tail & ~masked))
             self.unload_cycle = (self.unload_cycle + 1) % self.length
         return row
@@ -355,13 +377,13 @@ def build_of(m):
     return _BUILDS[m]
 
 
-def phase_signature(build, n, length, settings, seed, patterns, faults=None, fast=None):
+def phase_signature(build, n, length, settings, seed, patterns, faults=None, fast=None, capture=None):
     """Signature of one phase without a clock, or None if an X reaches the MISR."""
     if fast is None:
-        fast = length == 1 and faults is None and patterns > LONG_PATTERNS
+        fast = length == 1 and faults is None and patterns > LONG_PATTERNS and capture is None
     if fast:
         return long_phase_signature(build, n, settings, seed, patterns)
-    data = PhaseData(build, n, length, settings, seed, Chains(build.chains, n, length, faults))
+    data = PhaseData(build, n, length, settings, seed, Chains(build.chains, n, length, faults, capture))
     for _ in range(length):
         data.shift(load=True, unload=False)
     data.chains.capture()
@@ -744,13 +766,13 @@ class Result:
 class Controller:
     """Cycle-by-cycle run of gd_lbist from the start accepted in cycle 0."""
 
-    def __init__(self, config, memory, faults=None, build=None):
+    def __init__(self, config, memory, faults=None, build=None, capture=None):
         config.check()
         self.config = config
         self.memory = list(memory) + [0] * (MEMORY_WORDS - len(memory))
         self.build = build or build_of(config.m)
         self.faults = faults or Faults()
-        self.chains = Chains(self.build.chains, config.n, config.length, self.faults)
+        self.chains = Chains(self.build.chains, config.n, config.length, self.faults, capture)
         self.handshake = Handshake(config.occ_mode, config.latency, self.chains.capture)
         self.abort_from = config.abort_cycle + 1 if config.abort_cycle else None
         self.result = Result()
@@ -1021,12 +1043,16 @@ class Case:
         self.m = description.get("m", 9)
         nch = chains_of(self.m)
         occ = description.get("occ", {})
+        self.capture = occ_capture.from_case(description, nch)
+        window = description.get("window", 64)
+        if self.capture is not None and window == "bound":
+            window = self.capture.window_bound(description.get("l", 1) * description.get("cadence", 1))
         self.config = Config(
             m=self.m,
             n=description.get("n", nch),
             length=description.get("l", 1),
             cadence=description.get("cadence", 1),
-            window=description.get("window", 64),
+            window=window,
             start_address=description.get("start_address", 0),
             stop_on_fail=bool(description.get("stop_on_fail", False)),
             occ_mode=occ.get("mode", OCC_ANSWER),
@@ -1051,6 +1077,8 @@ class Case:
         self.no_last = bool(description.get("no_last", False))
         self.check = description.get("check", {})
         self.config.check()
+        if self.capture is not None:
+            self.capture.check_geometry(self.config.n, self.config.length)
         self.build = build_of(self.m)
         self.phases = self.phase_settings(description.get("phases", []))
         self.layout()
@@ -1082,7 +1110,8 @@ class Case:
                     raise ModelError(f"phase {index}: cells")
                 settings.cells = cells
             golden_key = phase.get("golden", "model")
-            free = phase_signature(self.build, self.config.n, self.config.length, settings, seed, patterns)
+            free = phase_signature(self.build, self.config.n, self.config.length, settings, seed, patterns,
+                                   capture=self.capture)
             if golden_key == "model":
                 golden = free
             elif golden_key == "model_flip":
@@ -1130,8 +1159,13 @@ class Case:
 
     def run(self):
         if self.description.get("long"):
+            if self.capture is not None:
+                raise ModelError("a long run takes no capture description")
             return long_run(self)
-        return Controller(self.config, self.memory, self.faults, self.build).run()
+        controller = Controller(self.config, self.memory, self.faults, self.build, self.capture)
+        result = controller.run()
+        result.capture_pulses = controller.chains.pulses
+        return result
 
     def verify(self, result):
         """Problems of the case as written, empty when it can be used."""
@@ -1141,6 +1175,10 @@ class Case:
                             "the case must expect fail")
         if self.expect == "fail" and (result.passed or result.failing == 0):
             problems.append("expect fail, but the model predicts no failing phase")
+        if self.capture is not None:
+            needed = self.capture.window_needed([begin for begin, _ in result.captures])
+            if self.config.window < needed:
+                problems.append(f"window {self.config.window} is below {needed}, the clock controller's bound")
         check = self.check
         observed = {
             "pass": result.passed,
