@@ -522,3 +522,159 @@ abort's drain through the RTL, and by the cases of resets that meet a run
 change of the RTL. The same work found that the model recorded a run that a
 register reset meets in the drain of a ``CTRL`` abort, which the
 specification forbids, and the model was fixed.
+
+On-chip clock controller
+------------------------
+
+Cases OC-1 to OC-5 were worked through the clock controller's plan before
+design work and fixed in it. When the specification had been written from the
+plan, a second pass worked cases through it, cycle by cycle and edge by edge,
+at the clock extremes and with resets, losses and requests that meet
+(OC-6 to OC-13). Every fix is in ``doc/occ_interface.rst``. Case names refer
+to ``dv/tests/cases/occ/``, played by ``dv/occ/``, and ``occ_system_*`` tests
+to ``dv/occ/system/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - OC-1
+     - Domain 2's clock stops in its burst in capture n. The watchdog holds it
+       and capture n is acknowledged, but its handshake never returns to low.
+       Capture n + 1 waits for every handshake before it copies its fields,
+       so it is never acknowledged and the codec stalls. Skipping the held
+       domain instead would change the condition bits under its frozen
+       burst.
+     - high
+     - Capture fields are per domain and copied only for a domain whose
+       handshake is low. A held domain keeps its fields and its ``fire``
+       until its ``done`` rises, takes part in no later capture, and only
+       domains that are not held are waited for.
+     - ``clock_stops_for_good``, ``clock_lost_each_domain``,
+       ``clock_lost_reduced``, ``gd_occ.sby`` (``progress``)
+   * - OC-2
+     - Domain 1's clock stops high with its fast gate open. ``rst_n`` clears
+       the enable flops, but the gate's latch cannot change and the domain's
+       reset synchronizer cannot release. After the reset the slow gate
+       follows ``chain_shift_en`` into an OR stuck at 1, so the domain takes
+       no shift, and a short low phase appears when the clock restarts.
+     - medium
+     - The slow gate opens only while the pulse generator reports its gate
+       closed, from its own flops. A domain joins after a reset only on that
+       report, under a watchdog. The enable flops take a reset asserted and
+       released on their gate's clock.
+     - ``stuck_high_then_control_reset``,
+       ``stuck_high_then_control_reset_reduced``,
+       ``clock_stops_high_mid_burst_reduced``,
+       ``reset_at_every_phase_of_a_slot``
+   * - OC-3
+     - Together order, two at-speed domains at 500 MHz with drifting phase,
+       one pulse each. Either pulse may come first, so a flop of one domain
+       fed from the other captures the old or the new value by seed.
+     - medium
+     - In together order the pulses of an at-speed domain have no specified
+       order against any other domain. The model predicts the set of pulses
+       per domain, and cells that capture across such domains are unknown
+       and masked.
+     - ``occ_system_m4_speed_together``, ``occ_system_m4_speed_staggered``,
+       ``occ_system_m4_mixed_staggered``, ``occ_system_m9_staggered``
+   * - OC-4
+     - The condition chain is stitched at the head of codec chain j. A slow
+       capture with bits 1011 shifted the chain on every slow pulse, so three
+       unknown bits entered it and the next unload of chain j failed on a
+       good device.
+     - medium
+     - The condition chain shifts only in shift cycles and holds through
+       every capture, slow bursts included.
+     - ``occ_system_m4_cond_slow``, ``occ_system_m4_cond_source``,
+       ``cond_from_chain``
+   * - OC-5
+     - An integrator sets the codec's window W from a bound on the latency
+       alone. The codec completes its handshake six cycles after the
+       acknowledge rises, so a worst-case capture times out.
+     - medium
+     - The specification and the README state W ≥ L + 7, with the wait for
+       the return to low of a capture right after another, for the
+       acknowledge latency L.
+     - ``occ_system_m4_window_bound``, ``back_to_back_at_100_mhz``,
+       ``back_to_back_staggered_reduced``
+   * - OC-6
+     - After ``rst_n`` a 100 MHz domain joins about 14 cycles after the
+       others. A stream that shifts in the meantime shifts the domains in
+       service and the condition chain but not the joining domain, so the
+       chains lose their alignment with no error.
+     - high
+     - No cycle is a shift cycle while a domain joins. ``chain_shift_en``
+       then passes no pulse anywhere and sets ``ERR`` bit 6.
+     - ``shift_while_joining``, ``shift_while_joining_reduced``
+   * - OC-7
+     - A logic BIST capture is in its burst when ``rst_n`` is asserted with
+       the codec's resets. The controller keeps its request high, so after
+       the reset a second full capture runs and is acknowledged, and the
+       domains have captured twice with no error.
+     - high
+     - A request high in the last cycle of the control reset and still high
+       in t0 is acknowledged without a capture and sets ``ERR`` bit 5.
+     - ``request_held_through_reset``,
+       ``request_held_through_reset_reduced``
+   * - OC-8
+     - At a control reset the last allowed slow pulse came at the same edge
+       as the fall of every scan enable, a hold race in silicon.
+     - medium
+     - The slow gates close one cycle earlier, on the early output of the
+       control reset synchronizer, so they are closed in the cycle before the
+       scan enables fall.
+     - ``shift_around_control_reset``,
+       ``shift_around_control_reset_reduced``
+   * - OC-9
+     - A domain clock stops after its reset synchronizer has sampled
+       ``rst_n`` low. The domain joins on its stale report, and when the
+       clock restarts the generator is reset while in service.
+     - medium
+     - The specification gives the outcome: the generator is reset by its
+       first edges after the restart and then starts a burst whenever it
+       sees ``fire`` high with ``done`` low.
+     - ``clock_stops_after_reset_sample``,
+       ``clock_stops_after_reset_sample_reduced``
+   * - OC-10
+     - A request that falls while its capture waits for a return to low, and
+       rises again, left q at the first rise, so the latency counted cycles
+       with no request, and the fall was not reported.
+     - medium
+     - q is the first cycle of the current unbroken run of the request. A
+       request that falls before r sets ``ERR`` bit 5. ``LATENCY``
+       saturates.
+     - ``request_lost_while_waiting``,
+       ``request_lost_while_waiting_reduced``
+   * - OC-11
+     - An error event and its clear in one cycle. The event reaches ``ERR``
+       a cycle after it happens, so "in one cycle" had two readings, which
+       differ on the read and on ``irq``.
+     - medium
+     - The specification names the cycles: the event of cycle t is kept
+       against a clear with access phase t + 1.
+     - ``occ_err_w1c_n4``, ``occ_err_w1c_n2``
+   * - OC-12
+     - ``test_mode`` and ``rst_n`` change in the same cycle. The sample point
+       of the mode had two readings.
+     - medium
+     - The mode is the pin just before T_(t0 − 2), and ``test_mode`` must
+       be stable three cycles before ``rst_n`` is released.
+     - ``mode_sample_point``, ``mode_sample_point_reduced``
+   * - OC-13
+     - A watchdog limit below the length of a healthy at-speed burst loses
+       every running domain at every capture.
+     - low
+     - The specification gives the minimum limit, ⌊9R⌋ + 3 for the slowest
+       domain clock (35 at 100 MHz).
+     - ``model_pytest`` (``test_occ.py``)
+
+The same pass found three points of wording, fixed without a change of
+behaviour: the minimum width of ``rst_n`` against a slow domain clock, the
+staggered order's exception for a domain lost in its burst, and the name L,
+which in this block is the acknowledge latency.
