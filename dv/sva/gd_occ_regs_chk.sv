@@ -323,8 +323,8 @@ module gd_occ_regs_chk #(
   c_irq :
   cover property ($rose(irq));
 
-  c_record :
-  cover property (ev_ack && ev_start);
+  c_record_answer :
+  cover property (ev_ack && ev_latency == 16'd1);
 
   /* verilator lint_on SYNCASYNCNET */
 
