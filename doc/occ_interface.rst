@@ -312,6 +312,9 @@ period, and ⌊ ⌋ rounding down:
    * - at-speed burst, x − s
      - ⌊7R⌋ + 2 to ⌊8R⌋ + 2
      - ⌊9R⌋ + 3
+   * - at-speed burst lost to the watchdog, e_d − s
+     - N
+     - N
    * - return to low, y − (x + 1)
      - ⌊2R⌋ + 2 to ⌊3R⌋ + 2
      - ⌊4R⌋ + 3
@@ -589,7 +592,10 @@ Integration
   The scan state of the aborted stream is lost in any case.
 - ``rst_n`` is asserted at power-on and whenever the codec's capture handshake
   is reset (both codec resets together), because a request that the codec
-  withdraws is never acknowledged.
+  withdraws is never acknowledged. A request that falls in the cycle in which
+  the control reset begins sets no error. A requester's reset that leaves its
+  request high, such as the logic BIST controller's ``rst_n`` alone, leaves
+  the capture running, and it is acknowledged as usual.
 - ``occ_capture_req``, ``chain_shift_en`` and ``occ_cond_si`` come from flops
   on ``clk``. The condition chain is stitched into one codec chain, with
   ``occ_cond_si`` from the chain's head and ``occ_cond_so`` into its next

@@ -311,7 +311,7 @@ class Codec:
                         raise ModelError("capture with %d loads" % len(loads))
                     unload = {"number": number, "loads": loads, "masked": next_mask, "n": mode_s.n}
                     if self.capture is not None:
-                        rows, unknown, pulses = self.capture.apply(loads, None, mode_s.n, mode_s.length)
+                        rows, unknown, pulses = self.capture.apply(loads, None, mode_s.n, mode_s.length, number)
                         unload["responses"] = rows
                         unload["unknown"] = unknown
                         self.capture_pulses.append(pulses)

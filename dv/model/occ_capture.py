@@ -38,8 +38,9 @@ class Capture:
     Keys: order ("together" or "staggered"), source ("register" or "chain"), domains (up to
     four objects with enable, slow and cond, default at speed with bits 0011), settle ([P, Q]),
     limit, cond_chain (the codec chain that holds the condition chain, or null), map (the
-    domain of every chain, default chain j in domain floor(4j / chains)) and period_ns (the
-    slowest domain clock the testbench may draw, 1 to 10).
+    domain of every chain, default chain j in domain floor(4j / chains)), period_ns (the
+    slowest domain clock the testbench may draw, 1 to 10) and lost (domain, pattern and pulses:
+    the domain's clock stops for good after that many pulses of that capture).
     """
 
     def __init__(self, spec, chains):
@@ -83,6 +84,18 @@ class Capture:
         self.period_ns = spec.get("period_ns", PERIOD_MAX_NS)
         if not PERIOD_MIN_NS <= self.period_ns <= PERIOD_MAX_NS:
             raise CaptureError("period_ns %s" % self.period_ns)
+        self.lost = None
+        if "lost" in spec:
+            lost = spec["lost"]
+            domain, pattern, pulses = lost.get("domain"), lost.get("pattern"), lost.get("pulses", 1)
+            if domain not in range(NDOM) or not isinstance(pattern, int) or pattern < 0:
+                raise CaptureError("lost domain %s pattern %s" % (domain, pattern))
+            if not self.enable[domain] or self.slow[domain] or self.source != "register":
+                raise CaptureError("a lost clock needs an enabled at-speed domain with bits from COND")
+            # The testbench stops the clock at a pulse, so that pulse must come.
+            if not 1 <= pulses <= popcount(self.cond[domain]):
+                raise CaptureError("lost after %s of %d pulses" % (pulses, popcount(self.cond[domain])))
+            self.lost = (domain, pattern, pulses)
 
     # SETTINGS
     def registers(self):
@@ -116,9 +129,26 @@ class Capture:
         # slow bursts run four slots, at-speed bursts x - s + 1 at most
         return SLOTS if self.slow[d] else math.floor(8 * self.ratio()) + 3
 
-    def latency_bound(self):
-        """A - q in simulation for a capture that waits for no return to low."""
-        bursts = [self.burst(d) for d in range(NDOM) if self.enable[d]]
+    def taking_part(self, number):
+        """Domains of capture number, and the one lost in it."""
+        domains = [d for d in range(NDOM) if self.enable[d]]
+        if self.lost is None or number is None:
+            return domains, None
+        domain, pattern, _ = self.lost
+        if number > pattern:
+            return [d for d in domains if d != domain], None
+        return domains, domain if number == pattern else None
+
+    def latency_bound(self, number=None):
+        """A - q in simulation for a capture that waits for no return to low.
+
+        Without a capture number, the largest bound of the stage.
+        """
+        if number is None and self.lost is not None:
+            return max(self.latency_bound(self.lost[1]), self.latency_bound(0))
+        domains, lost = self.taking_part(number)
+        # A lost burst ends when the watchdog expires, N cycles after it starts.
+        bursts = [self.limit + 1 if d == lost else self.burst(d) for d in domains]
         phase = 0
         if bursts:
             phase = max(bursts) if self.order == "together" else sum(bursts)
@@ -140,7 +170,9 @@ class Capture:
         bound = self.latency_bound()
         needed = bound + 7
         previous_ack = None
-        for begin in begins:
+        for number, begin in enumerate(begins):
+            if self.lost is not None:
+                bound = self.latency_bound(number)
             wait = 0 if previous_ack is None else self.return_wait(begin + 1 - previous_ack)
             needed = max(needed, bound + wait + 7)
             previous_ack = begin + 1 + bound + wait
@@ -158,14 +190,17 @@ class Capture:
             bits.append(value)
         return bits
 
-    def apply(self, rows, unknown, n, length):
+    def apply(self, rows, unknown, n, length, number=None):
         """Rows, unknown cells and the pulses of each domain after one capture.
 
-        rows[k] holds, in bit j, the cell of chain j that leaves at unload cycle k.
+        rows[k] holds, in bit j, the cell of chain j that leaves at unload cycle k. number is
+        the capture's pattern number, needed only with a lost clock.
         """
         self.check_geometry(n, length)
         if len(rows) != length:
             raise CaptureError("capture of %d rows at L = %d" % (len(rows), length))
+        if self.lost is not None and number is None:
+            raise CaptureError("a lost clock needs the pattern number of each capture")
         rows = list(rows)
         unknown = list(unknown) if unknown is not None else [0] * length
         bits = self.condition_bits(rows, length)
@@ -174,6 +209,16 @@ class Capture:
         chains_of = [0] * NDOM
         for j in range(n):
             chains_of[self.map[j]] |= 1 << j
+
+        # A lost domain pulses up to the stop and never again, and its chains stop shifting,
+        # so their cells are unknown from that capture on.
+        frozen = 0
+        if self.lost is not None and number >= self.lost[1]:
+            domain, pattern, stop = self.lost
+            frozen = chains_of[domain]
+            pulses[domain] = stop if number == pattern else 0
+            if number > pattern:
+                unknown = [x | frozen for x in unknown]
         seven = [0] * 7
         for r in range(7):
             for j in range(n):
@@ -221,6 +266,8 @@ class Capture:
                 group = [d for d in range(NDOM) if self.slow[d] and self.enable[d] and (bits[d] >> i) & 1]
                 if group:
                     pulse(group)
+        if frozen:
+            unknown = [x | frozen for x in unknown]
         return rows, unknown, pulses
 
     # FILES
@@ -242,6 +289,8 @@ class Capture:
                 value |= counts[d] << (4 * d)
             lines.append(value)
         write_hex(folder, "pulses.hex", lines, 16)
+        if self.lost is not None:
+            write_hex(folder, "lost.hex", list(self.lost), 32)
 
 
 def write_hex(folder, name, values, bits):

@@ -74,3 +74,19 @@ def test_short_chain_is_refused():
     capture = occ_capture.Capture({"cond_chain": 2}, N)
     with pytest.raises(occ_capture.CaptureError):
         capture.apply(rows_of(5, length=16), None, N, 16)
+
+
+def test_lost_clock_freezes_the_domain_from_its_capture_on():
+    spec = {"order": "staggered", "limit": 40, "domains": [{"cond": "0011"}] * 4,
+            "lost": {"domain": 3, "pattern": 1, "pulses": 1}}
+    capture = occ_capture.Capture(spec, N)
+    frozen = sum(1 << j for j in range(N) if j * 4 // N == 3)
+    _, unknown, pulses = capture.apply(rows_of(6), None, N, L, 0)
+    assert pulses == [2, 2, 2, 2] and not any(unknown)
+    _, unknown, pulses = capture.apply(rows_of(6), None, N, L, 1)
+    assert pulses == [2, 2, 2, 1] and all(x == frozen for x in unknown)
+    _, unknown, pulses = capture.apply(rows_of(6), None, N, L, 2)
+    assert pulses == [2, 2, 2, 0] and all(x & frozen == frozen for x in unknown)
+    # the lost burst runs until the watchdog, N + 1 cycles
+    assert capture.latency_bound(1) - capture.latency_bound(0) == 41 - capture.burst(3)
+    assert capture.latency_bound(2) == capture.latency_bound(0) - capture.burst(3)

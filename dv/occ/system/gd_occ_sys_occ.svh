@@ -97,13 +97,17 @@
   endtask
 
   // END OF A STAGE
-  task automatic occ_finish();
+  // A domain lost in the stage must be held with its clock-lost bit set, and
+  // it shifts only up to its clock stop.
+  task automatic occ_finish(input int lost = -1);
     logic [31:0] data;
+    logic [NDOM-1:0] held;
+    held = lost >= 0 ? NDOM'(1) << lost : '0;
     repeat (4) @(posedge clk);
     occ_stage_open = 1'b0;
     check_value("acknowledges seen", 64'(occ_expected_captures), 64'(occ_captures_seen));
     occ_read(OCC_ADDR_ERR, data);
-    check_value("clock controller ERR", 64'h0, 64'(data));
+    check_value("clock controller ERR", 64'(held), 64'(data));
     occ_read(OCC_ADDR_CAPTURES, data);
     check_value("CAPTURES counted in the stage", 64'(occ_expected_captures),
                 64'(data - 32'(occ_captures_base)));
@@ -112,10 +116,12 @@
       check_value("LATENCY of the last capture", 64'(occ_last_latency), 64'(data));
     end
     occ_read(OCC_ADDR_STATUS, data);
-    check_value("STATUS busy, acknowledge, held and joining", 64'h0, 64'(data & 32'h0FF6));
+    check_value("STATUS busy, acknowledge, held, joining and scan enables",
+                64'({~held, 4'h0, held, 4'h0}), 64'(data & 32'hFFF6));
     for (int d = 0; d < NDOM; d++) begin
       check_value($sformatf("domain %0d shifts in the stage", d),
-                  64'(occ_shift_cycles - occ_shift_base), 64'(u_chains.shifts[d] - occ_domain_base[d]));
+                  64'((d == lost ? stop_shift_cycles : occ_shift_cycles) - occ_shift_base),
+                  64'(u_chains.shifts[d] - occ_domain_base[d]));
       check_value($sformatf("domain %0d pulses after the last acknowledge", d), 64'h0,
                   64'(u_chains.pulses[d]));
     end

@@ -65,9 +65,13 @@ module gd_occ_sys_tb #(
   // DOMAIN CLOCKS
   // Periods are drawn per seed in ps from +period_low to +period_high, and
   // +period_pin gives every domain that period. Each clock starts at a random
-  // phase, so the domains drift against clk and against each other.
+  // phase, so the domains drift against clk and against each other. A held
+  // clock stays high until it is released.
   logic [NDOM-1:0] dom_clk_in;
   int period_ps[NDOM];
+  logic [NDOM-1:0] clock_held;
+
+  initial clock_held = '0;
 
   genvar g;
   generate
@@ -87,6 +91,7 @@ module gd_occ_sys_tb #(
         forever begin
           dom_clk_in[g] = 1'b1;
           #((period_ps[g] / 2) * 1ps);
+          if (clock_held[g]) wait (!clock_held[g]);
           dom_clk_in[g] = 1'b0;
           #((period_ps[g] - period_ps[g] / 2) * 1ps);
         end
@@ -540,34 +545,117 @@ module gd_occ_sys_tb #(
   `include "gd_occ_sys_lbist.svh"
   `include "gd_occ_sys_occ.svh"
 
+  // CLOCK STOP
+  // The clock of stop_domain stops high at its stop_pulses-th capture edge in
+  // the capture of pattern stop_pattern.
+  int stop_domain;
+  int stop_pattern;
+  int stop_pulses;
+  int stop_count;
+  bit stop_armed;
+  longint stop_shift_cycles;  // chain_shift_en cycles before the stop
+
+  initial begin
+    stop_domain = -1;
+    stop_pattern = 0;
+    stop_pulses = 1;
+    stop_count = 0;
+    stop_armed = 1'b0;
+    stop_shift_cycles = 0;
+  end
+
+  task automatic arm_stop(input int domain, input int pattern, input int pulses);
+    stop_domain  = domain;
+    stop_pattern = pattern;
+    stop_pulses  = pulses;
+    stop_count   = 0;
+    stop_armed   = 1'b1;
+  endtask
+
+  // PHASES OF THE DOMAIN CLOCKS
+  // Every high and low phase of dom_clk_out must last at least the shorter
+  // half period of clk and of the domain's own clock.
+  realtime phase_start[NDOM];
+
+  generate
+    for (g = 0; g < NDOM; g = g + 1) begin : g_stop
+      initial phase_start[g] = -1.0;
+
+      always @(posedge dom_clk_out[g]) begin
+        if (stop_armed && g == stop_domain && dom_scan_en[g] === 1'b0 &&
+            u_chains.pattern == stop_pattern) begin
+          stop_count++;
+          if (stop_count == stop_pulses) begin
+            clock_held[g] = 1'b1;
+            stop_armed = 1'b0;
+            stop_shift_cycles = occ_shift_cycles;
+            $display("%s: clock %0d of domain %0d stopped high at %0t", test_name, clock_count,
+                     g, $time);
+          end
+        end
+      end
+
+      always @(dom_clk_out[g]) begin
+        realtime shortest;
+        shortest = period_ps[g] / 2 < 1390 ? real'(period_ps[g] / 2) / 1000.0 : 1.39;
+        if (powered && phase_start[g] >= 0 && $realtime - phase_start[g] < shortest - 0.0005)
+          mismatch($sformatf("dom_clk_out[%0d] %s phase of %0.3f ns ends at %0t, below %0.3f ns", g,
+                             dom_clk_out[g] === 1'b1 ? "low" : "high", $realtime - phase_start[g],
+                             $time, shortest));
+        phase_start[g] = $realtime;
+      end
+    end
+  endgenerate
+
+  `include "gd_occ_sys_faults.svh"
+
   // TEST SEQUENCE
-  // Codec case and controller run, each with its own clock controller settings.
+  // The stages flow runs a codec case and a controller run, each with its own
+  // clock controller settings. The other flows are in gd_occ_sys_faults.svh.
   initial begin
     string codec_folder;
     string lbist_folder;
+    string flow;
+    bit need_codec;
+    bit need_lbist;
     if (!$value$plusargs("name=%s", test_name)) test_name = "gd_occ_sys_tb";
-    if (!$value$plusargs("codec=%s", codec_folder) || !$value$plusargs("lbist=%s", lbist_folder))
-    begin
-      mismatch("+codec= and +lbist= must both be given");
+    if (!$value$plusargs("flow=%s", flow)) flow = "stages";
+    if (!$value$plusargs("codec=%s", codec_folder)) codec_folder = "";
+    if (!$value$plusargs("lbist=%s", lbist_folder)) lbist_folder = "";
+    need_codec = flow != "lbist_reset";
+    need_lbist = flow == "stages" || flow == "lbist_reset";
+    if ((need_codec && codec_folder == "") || (need_lbist && lbist_folder == "")) begin
+      mismatch($sformatf("flow %s needs%s%s", flow, need_codec ? " +codec=" : "",
+                         need_lbist ? " +lbist=" : ""));
       finish_test();
     end
     begin_stage("power-up");
     power_up();
     end_stage();
-    $display("%s: domain periods %0d, %0d, %0d, %0d ps, condition chain %0d", test_name,
-             period_ps[0], period_ps[1], period_ps[2], period_ps[3], cond_chain);
+    $display("%s: domain periods %0d, %0d, %0d, %0d ps, condition chain %0d, flow %s", test_name,
+             period_ps[0], period_ps[1], period_ps[2], period_ps[3], cond_chain, flow);
 
-    begin_stage("codec");
-    occ_setup(codec_folder);
-    run_vectors(codec_folder);
-    occ_finish();
-    end_stage();
+    if (flow == "stages") begin
+      begin_stage("codec");
+      occ_setup(codec_folder);
+      run_vectors(codec_folder);
+      occ_finish();
+      end_stage();
 
-    begin_stage("controller");
-    occ_setup(lbist_folder);
-    run_lbist(lbist_folder);
-    occ_finish();
-    end_stage();
+      begin_stage("controller");
+      occ_setup(lbist_folder);
+      run_lbist(lbist_folder);
+      occ_finish();
+      end_stage();
+    end else if (flow.substr(0, 10) == "clock_reset") begin
+      clock_reset_flow(codec_folder, flow);
+    end else if (flow == "clock_lost") begin
+      clock_lost_flow(codec_folder);
+    end else if (flow == "lbist_reset") begin
+      lbist_reset_flow(lbist_folder);
+    end else begin
+      mismatch($sformatf("unknown flow %s", flow));
+    end
     finish_test();
   end
 

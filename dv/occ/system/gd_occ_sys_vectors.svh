@@ -52,6 +52,8 @@
     return op;
   endfunction
 
+  int vectors_cut = -1;  // clocks from the clock stop to the end of a cut run, -1 for none
+
   // VECTOR-DRIVEN TEST
   task automatic run_vectors(input string folder);
     logic [31:0] summary[16];
@@ -134,6 +136,16 @@
     head0 = '0;
 
     while (!finished) begin
+      // CUT BY A RESET
+      // A cut run returns a few clocks after the clock stop, once no APB
+      // transfer is half done, and leaves the checks of its end undone.
+      if (vectors_cut == 0 && apb_phase != 1) begin
+        u_tester.drive(1'b0, 16'h0);
+        u_apb.drive_idle();
+        return;
+      end
+      if (vectors_cut > 0 && clock_held != '0) vectors_cut--;
+
       // DRIVE AT THE RISING EDGE
       if (cycle < trace_count) begin
         u_tester.drive(trace_lines[cycle][16], trace_lines[cycle][15:0]);

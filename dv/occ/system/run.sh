@@ -11,8 +11,9 @@ status=0
 
 # TESTS
 # name, build, case (codec and controller), condition chain, clock periods in ps
-# (low:high, or pin for every domain). Each test draws its own periods and
-# phases from SEED and its place in the list.
+# (low:high, or pin for every domain) and flow (stages when absent). Each test
+# draws its own periods and phases from SEED and its place in the list. A flow
+# other than stages uses the sides whose case files exist.
 tests=(
   "occ_system_m4_slow_together 4 occ_m4_slow_together -1 1000:10000"
   "occ_system_m4_speed_staggered 4 occ_m4_speed_staggered -1 1000:10000"
@@ -22,6 +23,9 @@ tests=(
   "occ_system_m4_cond_source 4 occ_m4_cond_source 5 1000:10000"
   "occ_system_m4_window_bound 4 occ_m4_window_bound -1 pin:10000"
   "occ_system_m9_staggered 9 occ_m9_staggered -1 1000:10000"
+  "occ_system_m4_clock_reset 4 occ_m4_clock_reset -1 1000:10000 clock_reset:2:1"
+  "occ_system_m4_clock_lost 4 occ_m4_clock_lost -1 1000:10000 clock_lost"
+  "occ_system_m4_lbist_reset 4 occ_m4_lbist_reset -1 1000:10000 lbist_reset"
 )
 
 # COVERAGE
@@ -147,9 +151,16 @@ lbist_vectors() {
 
 declare -A generated
 for test in "${tests[@]}"; do
-  read -r name m case _ <<<"$test"
-  if codec_vectors "$case"; then generated[codec_$case]=ok; else generated[codec_$case]=bad; fi
-  if lbist_vectors "$case"; then generated[lbist_$case]=ok; else generated[lbist_$case]=bad; fi
+  read -r name m case _ _ flow <<<"$test"
+  for side in codec lbist; do
+    if [ -n "$flow" ] && [ ! -f "$root/dv/tests/cases/occ_system/$side/$case.json" ]; then
+      generated[${side}_$case]=none
+    elif "${side}_vectors" "$case"; then
+      generated[${side}_$case]=ok
+    else
+      generated[${side}_$case]=bad
+    fi
+  done
 done
 
 # BUILDS AND RUNS
@@ -169,24 +180,27 @@ run_build() {
   fi
   local index=0
   for test in "${tests[@]}"; do
-    read -r name build_m case cond_chain periods <<<"$test"
+    read -r name build_m case cond_chain periods flow <<<"$test"
     index=$((index + 1))
     [ "$build_m" = "$m" ] || continue
-    if [ "${generated[codec_$case]}" != ok ]; then
+    if [ "${generated[codec_$case]}" = bad ]; then
       echo "FAIL $name: codec vectors of $case failed, see $build/codec/$case.log"
       continue
     fi
-    if [ "${generated[lbist_$case]}" != ok ]; then
+    if [ "${generated[lbist_$case]}" = bad ]; then
       echo "FAIL $name: controller vectors of $case failed, see $build/lbist/$case.log"
       continue
     fi
+    local folders=(+flow="${flow:-stages}")
+    [ "${generated[codec_$case]}" = ok ] && folders+=(+codec="$build/codec/$case")
+    [ "${generated[lbist_$case]}" = ok ] && folders+=(+lbist="$build/lbist/$case")
     local clocks
     if [ "${periods%%:*}" = pin ]; then
       clocks=(+period_pin="${periods#*:}")
     else
       clocks=(+period_low="${periods%%:*}" +period_high="${periods#*:}")
     fi
-    timeout 900 "$folder/obj/tb" +codec="$build/codec/$case" +lbist="$build/lbist/$case" \
+    timeout 900 "$folder/obj/tb" "${folders[@]}" \
       +cond_chain="$cond_chain" "${clocks[@]}" +name="$name" +verilator+rand+reset+2 \
       +verilator+seed+"$((seed * 100 + index))" $(coverage_run "$name") >"$folder/$name.log" 2>&1
     local code=$?
