@@ -158,6 +158,15 @@ pulse generator is out of reset after edge k + 2 and raises ``closed`` at edge
 k + 3, with ``done`` low. ``done`` rises at the end of a burst only if the
 generator still sees ``fire`` high then.
 
+``rst_n`` low clears ``closed`` at once, whatever the domain clock does, so a
+domain whose clock is stopped never reports closed through a control reset.
+When the generator's own synchronizer does not see that reset (its clock was
+stopped, or the pulse was too short), ``closed`` rises again only after two of
+its edges in a row at which no burst starts and the generator sees ``fire``
+low, and otherwise by the rules above. This keeps a ``fire`` that the
+synchronizer took before the clock stopped from starting a burst after the
+domain has been reported closed.
+
 Mission mode
 ------------
 
@@ -536,19 +545,23 @@ before the scan enables fall. The fast gate of a
 domain whose clock runs passes at most the two edges after the first edge
 that samples ``rst_n`` low, and fewer when the control reset has already
 cleared the domain's condition bits. The pulses still to come in its burst
-are lost. A domain whose clock has stopped is not reset until its clock runs and
-keeps its state. If it stopped in a burst it cannot report closed, so it is
-lost while joining. When its clock runs again it finishes that burst with the
-condition bits it then reads, which are 0 after the reset, so at most the one
-pulse already enabled when the clock stopped passes, and ``done`` stays low. A
-generator whose clock stops after its synchronizer has sampled ``rst_n`` low
-is reset by its first edges after the clock restarts. After any reset a
-generator starts a burst whenever it sees ``fire`` high with ``done`` low. The registers, ``ERR``, ``CAPTURES``, ``LATENCY`` and ``LAST_COND``
-keep their values.
+are lost. A domain whose clock is stopped through the reset cannot report
+closed, so it is lost while joining unless its clock runs again within the
+watchdog limit. The rest of its generator is not reset until its clock runs,
+and it keeps its state, including a ``fire`` that its synchronizer had taken.
+When its clock runs again it finishes a burst it had started, or starts one
+for such a ``fire``, with the condition bits it then reads, which are 0 after
+the reset, so at most the one pulse already enabled when the clock stopped
+passes, and ``done`` stays low. A generator whose clock stops after its
+synchronizer has sampled ``rst_n`` low is reset by its first edges after the
+clock restarts. After any reset a generator starts a burst whenever it sees
+``fire`` high with ``done`` low. The registers, ``ERR``, ``CAPTURES``,
+``LATENCY`` and ``LAST_COND`` keep their values.
 
 A capture request that is high in the last cycle of the control reset and
-still high in t0 was cut by it. In test mode it is acknowledged without a capture, with the
-acknowledge high from cycle t0 + 1 until the request falls and L = 1, and ``ERR`` bit 5 reads 1 from t0 + 2, so a requester that was not
+still high in t0 was cut by it. In test mode it is acknowledged without a
+capture, with the acknowledge high from cycle t0 + 1 until the request falls
+and L = 1, and ``ERR`` bit 5 reads 1 from t0 + 2, so a requester that was not
 reset completes its handshake and software sees that its capture was lost. A
 request that rises in t0 or later is captured as usual.
 
