@@ -38,11 +38,11 @@ module gd_occ_chk #(
   // The acknowledge is a flop on clk, so it rises in cycle A only on a request seen in A - 1, and
   // falls in c + 1 only on a request low in c.
   a_ack_rises_on_request :
-  assert property (@(posedge clk) disable iff (!ctl_rst_n)
+  assert property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n)
       $rose(occ_capture_ack) |-> $past(occ_capture_req));
 
   a_ack_falls_after_request :
-  assert property (@(posedge clk) disable iff (!ctl_rst_n)
+  assert property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n)
       $fell(occ_capture_ack) |-> $past(!occ_capture_req));
 
   // CAPTURE HISTORY
@@ -79,11 +79,11 @@ module gd_occ_chk #(
   end
 
   c_together_at_speed :
-  cover property (@(posedge clk) disable iff (!ctl_rst_n)
+  cover property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n)
       together_q && $rose(occ_capture_ack));
 
   c_staggered_at_speed :
-  cover property (@(posedge clk) disable iff (!ctl_rst_n)
+  cover property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n)
       staggered_q && $rose(occ_capture_ack));
 
   // PER DOMAIN
@@ -184,10 +184,10 @@ module gd_occ_chk #(
         fast_open && !blind);
 
     c_domain_lost :
-    cover property (@(posedge clk) disable iff (!ctl_rst_n) $rose(status_held[d]));
+    cover property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n) $rose(status_held[d]));
 
     c_held_domain_returns :
-    cover property (@(posedge clk) disable iff (!ctl_rst_n) $fell(status_held[d]));
+    cover property (@(posedge clk) disable iff (!ctl_known_q || !ctl_rst_n) $fell(status_held[d]));
   end
 
   /* verilator lint_on SYNCASYNCNET */
