@@ -211,6 +211,8 @@ module gd_mbist_chk #(
     logic [           MB_MACRO_W-1:0] fn_wdata_pins;
     logic [SPARE_WORDS*MB_DATA_W-1:0] spare_rows_q;
     logic                             verify_write_q;
+    logic                             owned_fn_write_q;
+    logic                             verify_spare_write_q;
     logic [                      1:0] verify_word_q;
     logic [            MB_DATA_W-1:0] verify_data_q;
     logic [            MB_DATA_W-1:0] fn_rdata_k;
@@ -263,11 +265,15 @@ module gd_mbist_chk #(
     end
 
     // Spare rows and the verify-pass write of the cycle before
+    // The antecedents that span two cycles are kept in flops, because Verilator gives wrong
+    // results for |=> and ##1 on signals declared inside a generate loop.
     always @(posedge clk) begin
-      spare_rows_q   <= spare_rows;
+      spare_rows_q <= spare_rows;
+      owned_fn_write_q <= mb_busy[k] && fn_en[k] && fn_we[k] && !test_write;
+      verify_spare_write_q <= mb_busy[k] && test_write && !op_raw_s2;
       verify_write_q <= test_write && !op_raw_s2;
-      verify_word_q  <= op_addr_s2[1:0];
-      verify_data_q  <= op_word_s2[MB_DATA_W-1:0];
+      verify_word_q <= op_addr_s2[1:0];
+      verify_data_q <= op_word_s2[MB_DATA_W-1:0];
     end
 
     // Functional read, with the spare word and the live set of its cycle and the storage output
@@ -306,8 +312,7 @@ module gd_mbist_chk #(
         mb_busy[k] && fn_en[k] && fn_we[k] && !test_write |-> !(pin_en && pin_we));
 
     a_owned_functional_write_no_spare :
-    assert property (disable iff (!known || !up)
-        mb_busy[k] && fn_en[k] && fn_we[k] && !test_write |=> spare_rows == spare_rows_q);
+    assert property (disable iff (!known || !up) owned_fn_write_q |-> spare_rows == spare_rows_q);
 
     // FREE MEMORY
     // A memory not under test carries exactly the functional request of the cycle, through its
@@ -336,8 +341,7 @@ module gd_mbist_chk #(
         mb_busy[k] && fn_en[k] && fn_we[k] && pin_en && pin_we);
 
     c_verify_spare_write :
-    cover property (disable iff (!known || !up)
-        mb_busy[k] && test_write && !op_raw_s2 ##1 spare_rows != spare_rows_q);
+    cover property (disable iff (!known || !up) verify_spare_write_q && spare_rows != spare_rows_q);
 
     c_free_write_row_and_column :
     cover property (disable iff (!known || !up)
