@@ -57,10 +57,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'pwdata'[31:*"
 lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'pstrb'[3:2]*"
 lint_off -rule UNUSEDSIGNAL -file "*/gd_occ_regs.v" -match "*'apb_wmask'[15:*"
 
-// Neither the control nor the register reset, nor a pulse generator's reset, has a consumer that
-// must be gated one clock early.
+// The register reset has no consumer that must be gated one clock early.
 lint_off -rule PINCONNECTEMPTY -file "*/gd_occ.v" -match "*'rst_early_n'*"
-lint_off -rule PINCONNECTEMPTY -file "*/gd_occ_pulse.v" -match "*'rst_early_n'*"
+
+// Each pulse generator takes the control reset pin into its reset synchronizer and, to clear its
+// closed report while its clock may be stopped, as an asynchronous reset whose release the
+// synchronized reset covers.
+lint_off -rule SYNCASYNCNET -file "*/gd_occ.v" -match "*'rst_n'*"
 
 // The simulation model of the clock gate is the latch of the cell that synthesis puts in its place.
 lint_off -rule LATCH -file "*/gd_clk_gate.v" -match "*en_latch*"

@@ -1,6 +1,7 @@
 // Bound assertions of the at-speed pulse generator of one domain.
 module gd_occ_pulse_chk (
     input logic       dom_clk,
+    input logic       rst_n,
     input logic       dom_rst_n,
     input logic       fire_sync,
     input logic [3:0] cond,
@@ -9,13 +10,17 @@ module gd_occ_pulse_chk (
     input logic       burst_start,
     input logic       fast_en,
     input logic       done,
-    input logic       closed
+    input logic       closed,
+    input logic [1:0] arm_q
 );
+
+  localparam [1:0] ARM_SET = 2'd2;
 
   default clocking cb @(posedge dom_clk);
   endclocking
 
-  // The reset only disables the properties here, it is not flopped.
+  // The synchronized reset only disables the properties here, and the raw reset marks a reset
+  // that the synchronizer missed, as the generator itself does.
   /* verilator lint_off SYNCASYNCNET */
 
   default disable iff (!dom_rst_n);
@@ -86,6 +91,41 @@ module gd_occ_pulse_chk (
   a_closed_falls_on_start :
   assert property (burst_start |=> !closed);
 
+  // The generator starts the burst at the edge that first sees fire, so closed is still high in
+  // that cycle. Every later edge that sees fire high with done low leaves closed low.
+  logic fire_pending_q;
+
+  always_ff @(posedge dom_clk or negedge dom_rst_n) begin
+    if (!dom_rst_n) fire_pending_q <= 1'b0;
+    else fire_pending_q <= fire_sync && !done;
+  end
+
+  a_closed_low_in_burst :
+  assert property (|slot_q || tail_q |-> !closed);
+
+  a_closed_low_on_fire :
+  assert property (fire_pending_q |-> !closed || done);
+
+  a_closed_needs_arm :
+  assert property (closed |-> arm_q == ARM_SET);
+
+  // ARMING AFTER A MISSED RESET
+  logic reset_missed_q;
+  logic armed_prev_q;
+
+  always_ff @(posedge dom_clk or negedge rst_n) begin
+    if (!rst_n) reset_missed_q <= 1'b1;
+    else if (!dom_rst_n) reset_missed_q <= 1'b0;
+  end
+
+  always_ff @(posedge dom_clk or negedge dom_rst_n) begin
+    if (!dom_rst_n) armed_prev_q <= 1'b1;
+    else armed_prev_q <= arm_q == ARM_SET;
+  end
+
+  c_armed_after_missed_reset :
+  cover property (reset_missed_q && !armed_prev_q && arm_q == ARM_SET);
+
   c_burst :
   cover property (burst_start ##1 fast_en);
 
@@ -98,6 +138,7 @@ endmodule
 
 bind gd_occ_pulse gd_occ_pulse_chk u_pulse_chk (
     .dom_clk    (dom_clk),
+    .rst_n      (rst_n),
     .dom_rst_n  (dom_rst_n),
     .fire_sync  (fire_sync),
     .cond       (cond),
@@ -106,5 +147,6 @@ bind gd_occ_pulse gd_occ_pulse_chk u_pulse_chk (
     .burst_start(burst_start),
     .fast_en    (fast_en_q),
     .done       (done_q),
-    .closed     (closed_q)
+    .closed     (closed_q),
+    .arm_q      (arm_q)
 );
