@@ -200,9 +200,16 @@ class PulseGen:
         self.fast_en = 0
         self.done = 0
         self.closed = 0
+        self.stale = False  # rst_n went low and this generator has not been reset since
+        self.clean = 0  # edges in a row with no burst start and fire seen low
 
     def in_reset(self):
         return self.sync[2] == 0
+
+    def clear_closed(self):
+        self.closed = 0
+        self.stale = True
+        self.clean = 0
 
 
 @dataclass
@@ -347,6 +354,7 @@ class Occ:
         self.open_burst = [None] * ndom
         self.armed_stop = [None] * ndom
         self.reset_stop = [None] * ndom  # (level, restart delay) at the next rst_n fall
+        self.fire_stop = [None] * ndom  # stop at a rising edge counted from the next fire rise
         self.captures = []
 
     # EVENTS
@@ -393,6 +401,7 @@ class Occ:
             if self.reset_stop[d] is not None:
                 self._stop_now(d, cycle, *self.reset_stop[d])
                 self.reset_stop[d] = None
+        self._stop_after_fire(d, fire, cycle)
         gen.sync = [pins.rst_n, gen.sync[0], gen.sync[1]]
         if gen.sync[2] == 0:
             if not gen.known and self.pulse_known_at[d] is None:
@@ -402,11 +411,17 @@ class Occ:
                 self.open_burst[d] = None
             gen.reset()
 
+        # raw rst_n holds closed low
+        if not pins.rst_n:
+            gen.clear_closed()
+
     def _pulse_step(self, d, gen, time, fire, cond, cycle):
         fire2 = gen.fire2
         gen.fire2 = gen.fire1
         gen.fire1 = fire
         burst = self.open_burst[d]
+        starts = gen.state == "idle" and fire2
+
         if gen.state == "idle":
             if fire2:
                 gen.state = "burst"
@@ -418,8 +433,6 @@ class Occ:
                 self.bursts.append(burst)
                 self.event(cycle, f"slot {d} 0", "slot", (d, 0))
                 self._stop_at_slot(d, 0, cycle)
-            else:
-                gen.closed = 1
         elif gen.state == "burst":
             gen.count += 1
             if burst is not None:
@@ -432,7 +445,6 @@ class Occ:
             else:
                 # done rises only while the generator still sees fire, so a burst that a
                 # control reset met ends with done low
-                gen.closed = 1
                 self.open_burst[d] = None
                 if fire2:
                     gen.done = 1
@@ -444,6 +456,17 @@ class Occ:
             if not fire2:
                 gen.done = 0
                 gen.state = "idle"
+
+        if gen.state != "burst" and not gen.stale:
+            gen.closed = 1
+
+        # Count clean edges only while no reset waits in the synchronizer. A generator that sampled
+        # rst_n low before its clock stopped is reset by its next edges and goes by edge k + 3.
+        if gen.stale and 0 not in gen.sync:
+            gen.clean = 0 if starts or gen.fire2 else gen.clean + 1
+            if gen.clean >= 2:
+                gen.stale = False
+                self.event(cycle, f"generator {d} clean", "clean", d)
 
     def _stop_at_slot(self, d, count, cycle):
         # A stop armed for slot i waits for the next burst and acts at the edge ending the slot,
@@ -471,6 +494,25 @@ class Occ:
     def arm_reset_stop(self, d, level, delay):
         self.reset_stop[d] = (level, delay)
 
+    def _stop_after_fire(self, d, fire, cycle):
+        # edges are counted from a rise of fire seen after the stop was armed
+        armed = self.fire_stop[d]
+        if armed is None:
+            return
+        if not fire:
+            armed["low"] = True
+            armed["count"] = 0
+            return
+        if not armed["low"]:
+            return
+        armed["count"] += 1
+        if armed["count"] == armed["edges"]:
+            self.fire_stop[d] = None
+            self._stop_now(d, cycle, armed["level"], armed["delay"])
+
+    def arm_fire_stop(self, d, edges, level, delay):
+        self.fire_stop[d] = {"edges": edges, "level": level, "delay": delay, "low": False, "count": 0}
+
     # ONE CLK CYCLE
     def step(self, pins):
         t = self.t
@@ -495,6 +537,12 @@ class Occ:
             seq.mode_sync = [pins.test_mode, seq.mode_sync[0]]
 
         outputs = self._outputs(t, pins, ctl_reset, reg_reset)
+
+        # The raw rst_n clears closed right after the clk edge, before any domain edge of the
+        # cycle, whatever the domain clock does.
+        if not pins.rst_n:
+            for gen in self.pulse:
+                gen.clear_closed()
 
         # domain edges of this cycle
         until = clk_edge(t + 1)

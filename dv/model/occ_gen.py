@@ -30,7 +30,7 @@ STEP_KEYS = {
     "reset": {"pin", "cycles", "shift", "shift_at", "si", "test_mode", "req", "apb"},
     "reset_at": {"pin", "cycles", "domain", "slot", "phase", "drop_after_ack", "hold_req", "apb", "timeout"},
     "test_mode": {"value"},
-    "stop_clock": {"domain", "at", "slot", "level", "for_ps"},
+    "stop_clock": {"domain", "at", "slot", "edges", "level", "for_ps"},
     "random": {"count"},
 }
 RESET_PINS = {"rst_n": ("rst_n",), "presetn": ("presetn",), "both": ("rst_n", "presetn")}
@@ -132,6 +132,10 @@ class Writer:
             self.run_step(step)
         for _ in range(self.tail):
             self.drive()
+        model = self.model
+        for d in range(self.ndom):
+            if model.armed_stop[d] or model.reset_stop[d] or model.fire_stop[d]:
+                raise CaseError(f"the stop armed for domain {d} never came")
 
     def run_step(self, step):
         op = step.get("op")
@@ -309,6 +313,12 @@ class Writer:
             return
         if step["at"] == "reset":
             self.model.arm_reset_stop(d, level, delay)
+            return
+        if step["at"] == "fire":
+            edges = step.get("edges", 1)
+            if edges < 1:
+                raise CaseError(f"edges {edges} after fire")
+            self.model.arm_fire_stop(d, edges, level, delay)
             return
         if step["at"] < occ.clk_edge(self.t):
             raise CaseError(f"stop at {step['at']} ps is in the past")

@@ -367,15 +367,105 @@ def test_generator_reset_by_its_first_edges_after_a_restart():
     model = writer.model
     [(stop, _)] = model.notes_of("stop")
     assert writer.rows[stop][0].rst_n == 0 and writer.rows[stop - 1][0].rst_n == 1
-    # the domain joins on the closed level it kept while stopped
-    joins = [cycle for cycle, domain in model.notes_of("join") if domain == 1]
-    assert joins[-1] == released(writer) + 2
     restart = occ.clk_edge(stop) + 80000
     rises = [time for time, level in model.clocks[1].transitions if level and time > restart]
+
+    # closed stays low while stopped, and rises at edge k + 3 with k the first edge after the restart
+    joins = [cycle for cycle, domain in model.notes_of("join") if domain == 1]
+    assert occ.clk_edge(joins[-2]) < occ.clk_edge(stop)
+    assert joins[-1] == cycle_of(rises[3]) + 2
     [burst] = [burst for burst in model.bursts if burst.domain == 1 and burst.edges[0] > restart]
-    # reset after edge 2, out of reset after edge 3, fire seen at edge 5
-    assert burst.edges[0] == rises[5]
     assert len(burst.edges) == 6 and not lost(writer)
+    assert not model.notes_of("clean")
+
+
+def cycle_of(time):
+    return (time - occ.CLK_START) // occ.CLK_PERIOD
+
+
+def closed_levels(writer, d, cycles, **levels):
+    """Drive cycles with the given pins and return the closed report of domain d after each."""
+    seen = []
+    for _ in range(cycles):
+        writer.drive(**levels)
+        seen.append(writer.model.pulse[d].closed)
+    return seen
+
+
+def test_reset_missed_by_a_stopped_clock_needs_two_clean_edges():
+    # domain 1 makes no edge from cycle 47 to past the end of the reset at cycle 55
+    stops = [[occ.clk_edge(47), occ.clk_edge(80) + 5]]
+    clocks = [clock(1800, 605), dict(clock(4200, 2105), stops=stops)]
+    writer = run([{"op": "idle", "cycles": 30}], clocks, start_reset=20, tail=0)
+    model = writer.model
+    assert writer.t == 50 and model.pulse[1].closed == 1
+    assert closed_levels(writer, 1, 6, rst_n=0) == [0] * 6
+    levels = closed_levels(writer, 1, 60)
+
+    # no reset of the generator, so edges 1 and 2 after the restart are clean and closed rises at edge 3
+    rises = [time for time, level in model.clocks[1].transitions if level and time >= stops[0][1]]
+    rise = 56 + levels.index(1)
+    assert rise == cycle_of(rises[2])
+    assert levels[rise - 56:] == [1] * (116 - rise)
+    joins = [cycle for cycle, domain in model.notes_of("join") if domain == 1]
+    assert joins[-1] == rise + 2
+    assert [cycle for cycle, _ in model.notes_of("clean")] == [cycle_of(rises[1])]
+
+
+def test_fire_in_the_synchronizer_keeps_closed_low_through_its_burst():
+    # domain 1 stops one edge after fire rises, with fire in the first flop of its synchronizer
+    steps = [{"op": "idle", "cycles": 30},
+             {"op": "stop_clock", "domain": 1, "at": "fire", "edges": 1, "level": 1, "for_ps": 60000},
+             {"op": "reset_at", "pin": "rst_n", "cycles": 6, "domain": 0, "slot": 0, "phase": 2},
+             {"op": "idle", "cycles": 80}]
+    writer = run(steps, [clock(1800, 605), clock(4200, 2105)])
+    model = writer.model
+    [(stop, _)] = model.notes_of("stop")
+    fall = min(t for t, (pins, _) in enumerate(writer.rows) if t > 30 and not pins.rst_n)
+    assert stop < fall and model.pulse[1].sync == [1, 1, 1]
+    restart = occ.clk_edge(stop) + 60000
+    rises = [time for time, level in model.clocks[1].transitions if level and time > restart]
+
+    # the stale burst starts at the second edge and runs with the reset condition bits
+    [burst] = [burst for burst in model.bursts if burst.domain == 1]
+    assert burst.edges == rises[1:7] and burst.cond == 0 and burst.passes == []
+
+    # clean at edges 3 and 4, closed at the end of the burst, and done never rises
+    assert [cycle for cycle, _ in model.notes_of("clean")] == [cycle_of(rises[3])]
+    joins = [cycle for cycle, domain in model.notes_of("join") if domain == 1]
+    assert joins[-1] == cycle_of(rises[6]) + 2
+    assert model.pulse[1].done == 0 and not lost(writer)
+
+
+@pytest.mark.parametrize("name", ["fire_kept_by_stopped_clock", "fire_kept_by_stopped_clock_reduced"])
+def test_fire_kept_by_stopped_clock_case(name):
+    with open(os.path.join(CASES, name + ".json")) as handle:
+        writer = occ_gen.build(json.load(handle))
+    model = writer.model
+    falls = [t for t in range(1, len(writer.rows)) if writer.rows[t - 1][0].rst_n and not writer.rows[t][0].rst_n]
+    stops = [cycle for cycle, _ in model.notes_of("stop")]
+    stale = [burst for burst in model.bursts if burst.domain == 1 and burst.cond == 0]
+    assert len(stops) == len(falls) == len(stale)
+
+    for stop, fall, burst in zip(stops, falls, stale):
+        # stopped before the pin falls, with fire taken and no burst started
+        transitions = [time for time, _ in model.clocks[1].transitions]
+        before = max(time for time in transitions if time < occ.clk_edge(fall))
+        after = min(time for time in transitions if time > occ.clk_edge(fall))
+        assert cycle_of(before) <= stop + 1 < fall and after > occ.clk_edge(fall + 6)
+        assert burst.edges[0] > after and burst.passes == [] and len(burst.edges) == 6
+
+        # the domain comes back two cycles after closed rises at the end of the stale burst
+        back = [cycle for cycle, domain in model.notes_of("join") + model.notes_of("return")
+                if domain == 1 and cycle > fall]
+        assert min(back) == cycle_of(burst.edges[5]) + 2
+
+    # the first stop outlasts the joining limit of the reset capture registers
+    t0 = falls[0] + 6 + 3
+    assert lost(writer) == [(t0 + 255, 1)]
+    assert not [bit for _, bit in model.notes_of("error") if bit == occ.ERR_SHIFT]
+    last = model.captures[-1]
+    assert last["part"] == list(range(model.ndom)) and "L" in last
 
 
 # REGISTERS
