@@ -133,7 +133,7 @@ mutants:
 # FORMAL PROOFS AT THE REDUCED SIZES
 # Every task has its own work folder and status database, so the tasks run side
 # by side, the longest first. A task passes only with its DONE (PASS) line.
-FORMAL_TASKS := lbist_xmask:cover occ:gates occ:slots lbist_xmask:bmc occ:return shift_seq:progress \
+FORMAL_TASKS := lbist_xmask:cover occ:slots occ:return occ:stopped occ:gates lbist_xmask:bmc shift_seq:progress \
   lbist:bmc diag_decoder:bmc diag_decoder:prove mbist:cover mbist:prove mb_bira:prove mb_ram:prove \
   occ:progress shift_seq:queue lbist:reach mb_bira:cover mb_ram:cover mb_collar:prove mb_collar:cover \
   occ:cover

@@ -673,6 +673,23 @@ to ``dv/occ/system/``.
      - The specification gives the minimum limit, ⌊9R⌋ + 3 for the slowest
        domain clock (35 at 100 MHz).
      - ``model_pytest`` (``test_occ.py``)
+   * - OC-14
+     - An at-speed capture raises ``fire``, and the domain clock stops one
+       edge later, with ``fire`` in the first flop of the generator's
+       synchronizer. ``rst_n`` passes while the clock is stopped, so the
+       generator is not reset and still reports closed, and the domain
+       joins. When its clock runs again the kept ``fire`` starts a burst
+       while the slow gate follows ``chain_shift_en``, and both gates are
+       enabled together.
+     - high
+     - ``rst_n`` clears the generator's closed report at once. A generator
+       that did not see the reset reports closed again only after two of
+       its edges in a row with no burst starting and ``fire`` seen low.
+     - ``gd_occ.sby`` (``stopped``), ``fire_kept_by_stopped_clock``,
+       ``fire_kept_by_stopped_clock_reduced``
+
+OC-14 was found by the formal proof of the gates after the RTL was written,
+with a domain clock that stops and misses a control reset.
 
 The same pass found three points of wording, fixed without a change of
 behaviour: the minimum width of ``rst_n`` against a slow domain clock, the

@@ -1008,3 +1008,88 @@ and in the testbench's cover module. With the codec's 48 and the controller's
      - 3
      - a fast-row down element, an inverted checkerboard operation and a
        verify-pass operation
+
+On-chip clock controller
+------------------------
+
+The clock controller is verified from ``doc/occ_interface.rst`` alone, by a
+model and tests written from the specification without the RTL. The model
+(``dv/model/occ.py``) steps one ``clk`` cycle at a time and counts every
+domain clock in its own edges. It runs the sequencer, the domain service
+states, the captures in both orders, the pulse generators with the crossing
+rules, the watchdog, the condition chain, the registers and both resets with
+their synchronizers, and predicts every output on every cycle and every rising
+edge of every ``dom_clk_out``. Simulation has zero delays, so the crossings
+are exact, and every domain edge falls 5 ps off the 10 ps grid of the ``clk``
+edges, so no edge of a domain ever meets an edge of ``clk``. The case writer
+``dv/model/occ_gen.py`` turns a JSON case in ``dv/tests/cases/occ/`` into the
+edge list of each domain clock, the pins of every cycle with the expected
+outputs, and the expected rising edges of every domain output.
+
+The testbench (``dv/occ/``) drives the domain clocks from the edge lists,
+plays the pins, compares every output under its mask and the full list of
+output edges. A clock monitor in simulated time checks, independent of the
+model, that no high or low phase of a domain output is shorter than the
+shorter half period of its two sources, that every output edge is one edge of
+one source, that mission mode passes every input edge, that a scan enable
+never changes while its domain's output is high or at its edge, and that the
+scan enable is low for the settle counts around every burst. Directed tests
+take their expected values from the specification. ``dv/occ/README.rst``
+lists the cases, the monitor's rules and exceptions, the directed tests and
+the cover points.
+
+The system test (``dv/occ/system/``) places the codec, the logic BIST
+controller, ``gd_chain_mux`` and ``gd_occ`` on one set of chains spread over
+four domains, each domain's chains clocked by its ``dom_clk_out`` and steered
+by its ``dom_scan_en``, with the condition chain stitched into one codec
+chain. The codec and controller models take an optional capture description
+(``dv/model/occ_capture.py``) and apply the capture function once per pulse
+in order, with cells that depend on unordered pulses marked unknown and
+masked by the case. ``dv/occ/system/README.rst`` lists its tests.
+
+Checkers bound to the units and to the top (``dv/sva/gd_occ*_chk.sv``) run in
+every simulation: the two gates of a domain never enabled together, the scan
+enable unchanged while a gate is enabled, fast pulses only in slots whose
+condition bit is 1, the handshake, the service states, the watchdog and the
+register rules. Verilator 5.052 gives wrong results for ``|=>``, ``##1`` and
+sampled value functions on signals declared inside a generate loop: in a
+small test such an assertion both failed without cause and missed a real
+violation. The checkers therefore keep such previous values in flops of their
+own. A search of every checker found the pattern also in one assertion and
+one cover point of ``dv/sva/gd_mbist_chk.sv``, which now use flops as well.
+
+The formal proofs at ``NDOM = 2`` (``dv/formal/gd_occ.sby``) run with both
+domain clocks and ``clk`` free, any of them toggling at any step of the formal
+time base (times on one core beside other runs), with ``test_mode`` static, the requester's and the APB inputs
+changing only at ``clk`` edges and every ``rst_n`` pulse at least four edges
+of ``clk`` and of each running domain clock long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - result
+   * - ``gates``
+     - the two gates of a domain never enabled together, and the scan enable
+       never changing while a gate is enabled
+     - proved unbounded (abc pdr, 287 s)
+   * - ``stopped``
+     - the same, where a stopped domain clock may miss a control reset
+     - proved unbounded (abc pdr, 385 s)
+   * - ``slots``
+     - a pulse passes the fast gate only in a slot whose condition bit is 1
+     - proved unbounded (abc pdr, 793 s)
+   * - ``progress``
+     - every request acknowledged within the bound, while every clock runs
+       and when one domain clock stops for good, with N = 6, P = Q = 1 and
+       every running clock holding a level for at most two steps (bound 24
+       cycles from q)
+     - bounded at 80 steps, which reach the first capture after the reset (abc bmc3, 146 s)
+   * - ``cover``, ``return``
+     - a domain lost, a together at-speed capture, a staggered capture, and a
+       held domain returning
+     - every cover reached, a domain lost at step 32, a together capture at 34, a staggered one at 41, a held domain returning at 56 (33 s and 554 s) Mutants 62 to 71 are drawn over the block's
+units and run against ``OCC_BUILDS=2 bash dv/occ/run.sh``. Mutants 63 and 67
+widen a slice of the ``LIMIT`` write mask whose extra bits are cut off by the
+8-bit field, and eqy proves them equivalent.

@@ -9,7 +9,7 @@ return
 [options]
 # Every depth counts steps of the formal time base, in which any clock can toggle, so a clk cycle
 # takes two steps at least. gates, stopped and slots are unbounded proofs. stopped lets a domain
-# clock that has stopped miss a control reset, which the generator cannot see.
+# clock that has stopped miss a control reset entirely, so that its generator sees only the raw pin.
 gates: mode prove
 stopped: mode prove
 slots: mode prove
