@@ -2,6 +2,7 @@
 module gd_occ_pulse_chk (
     input logic       dom_clk,
     input logic       rst_n,
+    input logic       dom_rst_early_n,
     input logic       dom_rst_n,
     input logic       fire_sync,
     input logic [3:0] cond,
@@ -115,7 +116,7 @@ module gd_occ_pulse_chk (
 
   always_ff @(posedge dom_clk or negedge rst_n) begin
     if (!rst_n) reset_missed_q <= 1'b1;
-    else if (!dom_rst_n) reset_missed_q <= 1'b0;
+    else if (!dom_rst_early_n || !dom_rst_n) reset_missed_q <= 1'b0;
   end
 
   always_ff @(posedge dom_clk or negedge dom_rst_n) begin
@@ -137,16 +138,17 @@ module gd_occ_pulse_chk (
 endmodule
 
 bind gd_occ_pulse gd_occ_pulse_chk u_pulse_chk (
-    .dom_clk    (dom_clk),
-    .rst_n      (rst_n),
-    .dom_rst_n  (dom_rst_n),
-    .fire_sync  (fire_sync),
-    .cond       (cond),
-    .slot_q     (slot_q),
-    .tail_q     (tail_q),
-    .burst_start(burst_start),
-    .fast_en    (fast_en_q),
-    .done       (done_q),
-    .closed     (closed_q),
-    .arm_q      (arm_q)
+    .dom_clk        (dom_clk),
+    .rst_n          (rst_n),
+    .dom_rst_early_n(dom_rst_early_n),
+    .dom_rst_n      (dom_rst_n),
+    .fire_sync      (fire_sync),
+    .cond           (cond),
+    .slot_q         (slot_q),
+    .tail_q         (tail_q),
+    .burst_start    (burst_start),
+    .fast_en        (fast_en_q),
+    .done           (done_q),
+    .closed         (closed_q),
+    .arm_q          (arm_q)
 );
