@@ -329,6 +329,11 @@ so it never changes at a shift edge.
 The block has two reset domains on ``clk``, each behind a three-flop
 synchronizer, and one more synchronizer of ``rst_n`` per domain clock.
 ``rst_n`` resets the control: the sequencer, the condition chain, the capture
-registers and, on their own clocks, the pulse generators. ``presetn`` resets
+registers and, on their own clocks, the pulse generators. The pin also clears
+each generator's closed report directly, so a domain whose clock is stopped
+through the reset never reports closed on a state from before it. A generator
+whose synchronizer missed the reset reports closed again only after two of its
+edges in a row with no burst starting and ``fire`` seen low, which flushes a
+``fire`` that its synchronizer had taken before the clock stopped. ``presetn`` resets
 the registers only, and a capture in progress goes on with the settings it
 copied at its start.
