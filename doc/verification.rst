@@ -536,8 +536,11 @@ BIST units, which run against the controller's tests at M = 4. A third
 run against its reduced-build tests, and the analyzer's against its unit
 testbench. The testbench replaces the reduced build's storage array, so that
 file is not drawn from. Row 52 left the table when the analyzer's choice logic
-was rewritten and its line was gone, and row 61 was drawn in its place.
-``make mutants`` applies each fault to a copy of the tree and runs the test
+was rewritten and its line was gone, and row 61 was drawn in its place. A
+fourth (``--add 10 --list rtl/gd_occ.f``) added rows 62 to 71 over the clock
+controller's units and clock wrappers, five in control logic, which run
+against its reduced-build tests. Lines under ``ifdef SYNTHESIS`` are not drawn,
+because no simulation sees them. ``make mutants`` applies each fault to a copy of the tree and runs the test
 named in its row, after checking that the test passes on the unmutated copy. A
 mutant is killed when its test fails or the cycle watchdog fires. A survivor
 is either proved equivalent with eqy (``dv/mutants/eqy/``) or waived with a
@@ -612,10 +615,11 @@ runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 28 min 25 s with nothing else running: the installs, ``make lint test
-       elab coverage`` about 16 min, ``make mutants`` 12 min 27 s with a peak
-       of 8.2 GB of mutant copies, and ``make formal`` beside them in about
-       15 min
+     - 29 min 56 s with nothing else running: the installs, ``make lint test
+       elab coverage`` about 17 min, ``make mutants`` 10 min 10 s with a peak
+       of 8.2 GB of mutant copies, and ``make formal`` beside them, whose
+       last tasks, the clock controller's gate, slot and stopped-clock
+       proofs, ended last
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)
@@ -729,19 +733,15 @@ CI run allows or needs the flow's PDK files.
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran ``make pnr PNR_RUNS=gd_mbist:4``, ``make
-synth GD_TOP=gd_mbist``, ``make pnr PNR_RUNS=gd_lbist:9`` and ``make synth
-GD_TOP=gd_lbist``, and all four passed. The memory BIST's synthesis gave the
-same cells, flops and slack as on the RTL before the power-on flag's reset
-change. The controller's layout was routed to the end with no DRC violation,
-alone among the layouts on the host, in 145.4 min of flow steps. We also ran the whole of ``make mbist_seeds`` on this state, with two
-simulations at a time beside the controller's layout. The 220 tests of the
-suite passed on each of the seeds 2 to 11, and the 200 random cases (seeds
-1,000 to 1,199) passed, 2,400 in all, in 76 min 48 s with both testbenches
-built beforehand. ``make gls`` was not run again, because no RTL module
-changed since it passed. The codec's ``make synth``, ``make crosscheck`` and
-layouts, and the controller's ``make lbist_long``, were not run again either,
-because their RTL did not change, and their earlier results stand.
+For this state of the design we ran ``make synth GD_TOP=gd_occ`` on the clock
+controller's final RTL. No layout, gate-level run, ``make crosscheck``,
+``make lbist_long`` or ``make mbist_seeds`` was run again, because the RTL of
+the codec, the logic BIST controller and the memory BIST did not change, and
+their earlier results stand: the memory BIST's and the controller's layouts
+and syntheses, the controller's layout routed to the end alone on the host in
+145.4 min of flow steps, and the 2,400 runs of ``make mbist_seeds``. Only the
+memory BIST's top checker changed, and its whole suite passed with it at both
+builds. The clock controller has not been laid out or run at gate level.
 
 Logic BIST controller
 ---------------------

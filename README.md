@@ -285,12 +285,12 @@ not negative at either corner.
 | chains 7 and 8 failing, `M = 4` | difference α^11, α^5, record of chains 7 and 8 | `make test` (`m4_chains_7_8`, `two_chains_m4`) |
 | one failing cycle in eight, drained at the specified rate | no record lost | `make test` (`rate_one_in_eight`, `m4_rate_one_in_eight`) |
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
-| tests | 552 passed, 0 failed: 166 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`) | `make test` |
-| RTL lines and branch arms hit, the three tops | 100% of 975 lines and 100% of 740 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, and 186 of 186 cover points | `make coverage` |
-| mutants | 60 rows: 55 killed (all 15 of the controller and 14 of the memory BIST), 5 proved equivalent, none waived | `make mutants` |
+| tests | 649 passed, 0 failed: 166 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`), 86 of the clock controller (`dv/occ/run.sh`) and 11 system tests with it (`dv/occ/system/run.sh`) | `make test` |
+| RTL lines and branch arms hit, the four tops | 100% of 1,104 lines and 100% of 837 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, each file list at 100% on its own, and 227 of 227 cover points | `make coverage` |
+| mutants | 70 rows: 63 killed (all 15 of the controller, 14 of the memory BIST and 8 of the clock controller), 7 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| CI run time in a fresh clone | 28 min 25 s on eight cores with an empty `HOME` and nothing else running, of which 12 min 27 s for the mutant rows, whose copies peaked at 8.2 GB of disk | `.ci/run` |
+| CI run time in a fresh clone | 29 min 56 s on eight cores with an empty `HOME` and nothing else running, of which 10 min 10 s for the mutant rows, whose copies peaked at 8.2 GB of disk, with the formal tasks ending last | `.ci/run` |
 | cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values (6 min 38 s) | `make gls` |
@@ -393,7 +393,7 @@ The clock controller at `NDOM = 4` unless a row names the reduced build:
 | acknowledge latency L, reset settings (every domain at speed, bits 0011, P = Q = 4), every domain at 100 MHz | together 37 to 40 clocks in simulation and at most 45 in silicon, staggered 121 to 133 and at most 153; the return to low of the last burst ends at most 8 clocks after the acknowledge in simulation and 13 in silicon | `make test` (`model_pytest`, `back_to_back_at_100_mhz`) |
 | the codec's capture window in those terms | W ≥ L + 7, where L includes the wait for the return to low of the previous capture. The codec's next request comes at least 9 clocks after the acknowledge, so that wait is at most 4 clocks in silicon, and W ≥ 56 together and W ≥ 164 staggered: the reset value W = 64 covers every together capture at 100 MHz. The controller's 4,096-clock limit covers both | `make test` (`occ_system_m4_window_bound`) |
 | codec case and controller run through the real clock controller | pass against their models with one, two and four pulses in different domains, slow and at speed, together (cross-domain cells masked) and staggered (checked), with the condition chain stitched into a codec chain, at `M = 4` and `M = 9`, and through a domain clock stopped across the codec's and the clock controller's resets, a domain lost for good in a codec case and a controller reset in a capture | `make test` (`dv/occ/system/run.sh`) |
-| RTL lines and branch arms of `rtl/gd_occ.f` | @OCCCOV@ | `make coverage` |
+| RTL lines and branch arms of `rtl/gd_occ.f` | 100% of 134 lines and 99 arms with no exclusion, and the block's 41 cover points all hit | `make coverage` |
 | formal, `NDOM = 2`, both clocks free | the two gates of a domain never enabled together and the scan enable unchanged while a gate is enabled, also when a stopped domain clock misses a control reset, and fast pulses only in slots whose condition bit is 1: proved unbounded. Every request acknowledged within its bound while the clocks run and when one domain clock stops for good: bounded at 80 steps of the formal time base. Every cover point reached | `make formal` (`gd_occ.sby`) |
 | mutants 62 to 71 | 8 killed by `OCC_BUILDS=2 bash dv/occ/run.sh` (checkers, monitor, player or directed tests), 2 proved equivalent by eqy | `make mutants` |
 | cells | 1,755, of which 400 flops and 8 `ICGx1_ASAP7_75t_R` clock gates | `make synth GD_TOP=gd_occ` (1 min 19 s) |
@@ -459,8 +459,9 @@ The codec:
   clock.
 - CI runs the suite on the testbenches built with coverage only. The builds
   without coverage are used by the mutant runs.
-- The final `.ci/run` of this state took 28 min 25 s on eight cores with
-  nothing else running, within the half-hour aim. Its time pinned to two
+- The final `.ci/run` of this state took 29 min 56 s on eight cores with
+  nothing else running, within the half-hour aim, with the clock
+  controller's three unbounded proofs ending last. Its time pinned to two
   cores has not been measured.
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
