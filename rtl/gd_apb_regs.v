@@ -298,16 +298,24 @@ module gd_apb_regs #(
   // CONTROL PULSES
   // Every CTRL action is registered and acts at the end of the cycle after the
   // access phase, which keeps the APB decode out of the codec and log paths.
-  // A pattern counter clear is dropped if the codec enters reset in that cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_clear_q      <= 1'b0;
       overflow_clear_q <= 1'b0;
-      pattern_clear_q  <= 1'b0;
     end else begin
       log_clear_q      <= write_ctrl && wr_ctrl[CTRL_LOG_CLEAR];
       overflow_clear_q <= write_ctrl && wr_ctrl[CTRL_OVERFLOW_CLEAR];
-      pattern_clear_q  <= write_ctrl && wr_ctrl[CTRL_PATTERN_CLEAR] && codec_rst_early_n;
+    end
+  end
+
+  // The pattern counter clear is codec state and sits on the codec reset, so a
+  // register reset that begins on the edge that raises it cannot drop it. It is
+  // dropped if the codec enters reset in that cycle.
+  always @(posedge clk or negedge codec_rst_n) begin
+    if (!codec_rst_n) begin
+      pattern_clear_q <= 1'b0;
+    end else begin
+      pattern_clear_q <= write_ctrl && rst_n && wr_ctrl[CTRL_PATTERN_CLEAR] && codec_rst_early_n;
     end
   end
 
