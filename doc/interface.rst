@@ -456,9 +456,9 @@ falls. A capture does not begin while the synchronized acknowledge is high.
 The capture entry is popped at the end of cycle a + W, where W is the capture
 window of the mode. If the handshake is not complete by then, the entry is
 popped in the cycle in which it completes, and the capture timeout error is
-set in cycle a + W + 1. The schedule of a stream therefore depends only on W,
-never on the controller's latency, as long as the handshake finishes within
-the window.
+set (see Errors). The schedule of a stream therefore depends only on W, never
+on the controller's latency, as long as the handshake finishes within the
+window.
 
 At the pop the pattern closes: it gets the next pattern number, the unload
 becomes pending with the pattern's mask, cnt returns to 0 and the next entry
@@ -496,7 +496,7 @@ Output
 An unload shift decided in cycle s samples ``scan_out`` in cycle s + 1 (while
 ``chain_shift_en`` is high, so before the chains shift) and its word is on
 ``tst_out`` with ``tst_out_valid`` high in cycle s + 4. ``tst_out`` holds its
-value until the next word.
+value until the next word, and a codec reset clears it to 0.
 
 Unload cycle k of pattern p therefore carries the response bit that was loaded
 by shift k of pattern p: the first slice of a pattern reaches the tail after L
@@ -544,22 +544,26 @@ Fail log
 
 The fail log holds 64 records in the register reset domain. A record holds
 the pattern number (20 bits), the unload cycle (13 bits), the kind (1 one
-chain, 2 two chains, 3 more than two) and two 9-bit chain fields. While the log
-is full, or ``presetn`` is asserted, the decoder holds its record and stalls.
-A push and a pop in the same clock both happen. A log clear in the same clock
-as a push empties the log and then stores the pushed record.
+chain, 2 two chains, 3 more than two) and two 9-bit chain fields. The log takes
+no record while it is full or the register domain is in reset. While the log
+takes no record, the decoder takes syndromes until it holds two records,
+finished or in its steps, and then stalls. A push and a pop in the same clock
+both happen. A log clear in the same clock as a push empties the log and then
+stores the pushed record.
 
 Software reads a record with two transfers: ``LOG_HEAD0`` (valid bit and first
-half) and then ``LOG_HEAD1`` (second half), which pops it. ``LOG_HEAD1`` pops
-only if the latest ``LOG_HEAD0`` read since the previous pop or clear returned
-valid = 1. Otherwise it returns 0 and leaves the log unchanged, so a record
-that arrives between the two reads is never popped unseen.
+half) and then ``LOG_HEAD1`` (second half), which pops it at the end of the
+clock after its access phase. ``LOG_HEAD1`` pops only if the latest
+``LOG_HEAD0`` read since the previous pop or clear returned valid = 1.
+Otherwise it returns 0 and leaves the log unchanged, so a record that arrives
+between the two reads is never popped unseen.
 
 No record is lost while at most one shift cycle in any eight consecutive shift
 cycles fails and software drains the log at one record per eight clocks
 (two transfers, four APB clocks, with at most four idle clocks between
 records). Above that rate records can be dropped at the syndrome queue, and
-records read plus the overflow count equal the failing cycles exactly.
+records read plus the overflow count equal the failing cycles exactly. Beyond
+this rate rule, the time from a syndrome push to its record is free.
 
 Registers
 ---------
@@ -602,10 +606,14 @@ transfer takes two clocks.
    * - 0x014
      - ``STATUS``
      - RO
-     - [0] stream open, [1] pattern open, [2] unload pending, [5:4] sequencer
-       state (0 idle, 1 run, 2 capture, 3 waiting for a handshake left from a
-       reset), [6] diagnosis busy (a syndrome is queued, or the decoder holds a
-       syndrome or a record), [31:12] pattern count
+     - [0] stream open, [1] pattern open, [2] unload pending (bits 1 and 2 as
+       the decoder sees them), [5:4] sequencer state (0 idle, 1 run from cycle
+       t + 2 of a stream that opens in cycle t to the cycle in which its
+       end-of-stream entry is popped, 2 capture from cycle a + 1 to the cycle
+       in which the capture entry is popped, 3 waiting for a handshake left
+       from a reset, which takes precedence), [6] diagnosis busy (a syndrome
+       is queued, or the decoder holds a syndrome or a record), [31:12]
+       pattern count
    * - 0x018
      - ``ERR``
      - W1C
@@ -642,16 +650,18 @@ transfer takes two clocks.
    * - 0x038
      - ``IRQ_STATUS``
      - RO
-     - [6:0] ERR bits whose enable is set, [8] log not empty, [9] overflow
-       non-zero
+     - [6:0] ERR bits whose enable is set, [8] log not empty and [9] overflow
+       non-zero, whatever ``IRQ_EN``
 
 ``irq`` leaves a flop and follows ``IRQ_STATUS`` and ``IRQ_EN`` one clock later.
 It is high while any bit of ``IRQ_STATUS`` is set together with its enable bit.
-A ``CTRL`` action takes effect at the end of the clock after the access phase,
-and an event in that clock meets the clear as described below. A transfer
-whose access phase finds the register domain in reset completes with PSLVERR,
-reads 0 and has no effect. For a one-chain record chain b is 0, and for a
-more-than-two record chain a holds S1 and chain b holds S3.
+A write changes its register at the end of its access phase, so a stream that
+opens in that cycle captures the old value. A ``CTRL`` action takes effect at
+the end of the clock after the access phase, and an event in that clock meets
+the clear as described below. A transfer whose access phase finds the register
+domain in reset completes with PSLVERR, reads 0 and has no effect. For a
+one-chain record chain b is 0, and for a more-than-two record chain a holds S1
+and chain b holds S3.
 
 Mode registers can be written at any time and are captured when a stream
 opens. A pattern start with format changes the channel count and index width of
@@ -661,7 +671,7 @@ width code 7, or W below 16.
 
 When requests meet in one clock:
 
-- an error event and a write-one-to-clear of the same bit: the bit stays set
+- an error event and a write-one-to-clear of the same bit: see Errors
 - an overflow event and an overflow clear: the count becomes 1
 - a log push and a log clear: the log holds the pushed record
 - a capture pop and a pattern counter clear: see Capture
@@ -676,6 +686,12 @@ Errors
 Each case sets a bit in ``ERR``. The decoder turns every malformed stream into
 a well-formed command sequence, so the sequencer never waits for a command that
 cannot arrive.
+
+The event of a case is in the cycle in which the decoder consumes the
+codeword or expected word that raises it, in the cycle in which the stream
+closes for the truncated and aborted errors, and in cycle a + W of the capture
+for a capture timeout. An event of cycle t reads in ``ERR`` from cycle t + 2,
+and a clear whose access phase is t + 1 leaves the bit set.
 
 .. list-table::
    :header-rows: 1
@@ -746,14 +762,13 @@ output is known.
 In the last cycle before a domain enters reset, the transfers that could leave
 a half-cleared value behind are gated:
 
-- before a codec reset, error and overflow events, the record offered to the
-  fail log, a pattern counter clear and the dictionary access of a command are
-  dropped
-- before a register reset, the fail log takes no record, and the decoder holds
-  it
+- before a codec reset, the record offered to the fail log, a pattern counter
+  clear and the dictionary access of a command are dropped
+- before a register reset, the fail log takes no record
 
-Nothing else is gated. A stream that opens and a capture that begins in that
-cycle behave as in any other cycle, as described below.
+Error events and syndrome drops of the last two cycles before a codec reset
+are lost. Nothing else is gated. A stream that opens and a capture that begins
+in that cycle behave as in any other cycle, as described below.
 
 Codec reset
 ~~~~~~~~~~~
@@ -786,12 +801,11 @@ Register reset
 fail log. A running stream continues with the mode it captured. An APB transfer
 in the first cycle after the reset sees the reset values.
 
-While the register domain is in reset the log accepts no record and the
-diagnosis decoder stalls. Error and overflow events that reach the register
-block in reset are not recorded. A syndrome dropped at the queue in cycle p
-reaches it in cycle p + 1, so a drop in the last cycle of the reset is the first
-one counted. ``OVERFLOW`` therefore reads 0 in the first cycle after the reset
-however many syndromes were dropped during it, and counts again from then on.
+Error and overflow events that reach the register block in reset are not
+recorded. A syndrome dropped at the queue in cycle p reaches it in cycle p + 1,
+so a drop in the last cycle of the reset is the first one counted.
+``OVERFLOW`` therefore reads 0 in the first cycle after the reset however many
+syndromes were dropped during it, and counts again from then on.
 
 The reset also clears the pop arming of ``LOG_HEAD1``. A ``LOG_HEAD0`` read
 before the reset therefore arms nothing after it, and the first ``LOG_HEAD1``

@@ -375,9 +375,9 @@ A start is refused as a program error when, in cycle S:
   element before its first end entry, or an entry before it is of kind 3, a
   march element with m of 0 or 7, or a pause with k above 24.
 
-A refused start sets ``ERR`` bit 0 in cycle S + 1 and changes nothing else: no
-run begins and the results keep their values. Its transfer completes without
-PSLVERR.
+A refused start sets ``ERR`` bit 0, which reads 1 from cycle S + 1, and
+changes nothing else: no run begins and the results keep their values. Its
+transfer completes without PSLVERR.
 
 Errors of the functional ports are described above. ``ERR`` bits are sticky
 and cleared by writing 1. An error event and a clear of the same bit in one
@@ -643,12 +643,13 @@ cycle S + 2, as for any start, and the run reads done, aborted and not passed
 from then on.
 
 ``presetn`` alone returns the registers, ``ERR``, the results, the outcomes
-and the solution to their reset values. The power-on flag keeps its value. A
-running test is aborted as by ``CTRL``, with cycle A the cycle before the
-first cycle R of the reset, with one difference: a run whose end cycle E is R
-is cut as well, because its outcomes are reset before its staged sets would be
-written, so nothing is written to the live sets and the power-on flag stays
-set unless a ``CTRL`` abort accepted in the run has cleared it. A ``CTRL``
+and the solution to their reset values, so the staged sets are empty from the
+reset's first cycle R. The power-on flag keeps its value. A running test is
+aborted as by ``CTRL``, with cycle A the cycle before the first cycle R of
+the reset, with one difference: a run whose end cycle E is R is cut as well,
+because its outcomes are reset before its staged sets would be written, so
+nothing is written to the live sets and the power-on flag stays set unless
+a ``CTRL`` abort accepted in the run has cleared it. A ``CTRL``
 abort accepted while a run that a register reset aborted still drains has no
 further effect, and the power-on flag stays set. In that drain ``STATUS``
 reads busy, bit 7 follows the pass as in any run, and bits 1 to 4 and 6

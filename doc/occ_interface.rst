@@ -161,11 +161,14 @@ generator still sees ``fire`` high then.
 ``rst_n`` low clears ``closed`` at once, whatever the domain clock does, so a
 domain whose clock is stopped never reports closed through a control reset.
 When the generator's own synchronizer does not see that reset (its clock was
-stopped, or the pulse was too short), ``closed`` rises again only after two of
-its edges in a row at which no burst starts and the generator sees ``fire``
-low, and otherwise by the rules above. This keeps a ``fire`` that the
-synchronizer took before the clock stopped from starting a burst after the
-domain has been reported closed.
+stopped, or the pulse was too short), the generator counts its quiet edges,
+those at which no burst starts and it sees ``fire`` low, also while it
+finishes a burst. From the second of two quiet edges in a row on, ``closed``
+rises at the first edge that starts no burst and ends no slot, and it follows
+the rules above after that. A generator still in reset from an earlier control
+reset has missed none, and leaves reset by the rules above. This keeps a
+``fire`` that the synchronizer took before the clock stopped from starting a
+burst after the domain has been reported closed.
 
 Mission mode
 ------------
@@ -494,7 +497,7 @@ reset.
    * - 0x028
      - ``CAPTURES``
      - RO
-     - [31:0] acknowledged captures, modulo 2^32 (0)
+     - [31:0] acknowledges, modulo 2^32 (0)
    * - 0x02C
      - ``LATENCY``
      - RO
@@ -508,17 +511,20 @@ reset.
 A read whose access phase is cycle t returns the values of cycle t, and a
 write with access phase t changes its register at the end of t. ``STATUS``
 reads the sequencer's flops. Its mode bit is 0 while the control is in reset.
-Busy is high from cycle r + 1 to c, or to A − 1 after a withdrawn request, and
-in mission mode from r + 1 to c. Bits [15:12] are the scan enable flops before
-the AND with ``test_mode``.
+Busy is high from cycle r + 1 to c, or to A − 1 after a withdrawn request, in
+mission mode from r + 1 to c, and for a request cut by a control reset from
+t0 + 1 to c. Bits [15:12] are the scan enable flops before the AND with
+``test_mode``.
 
 ``CAPTURES`` and ``LATENCY`` change with an acknowledge rising in cycle A and
-read the new values from A + 2. ``LAST_COND`` reads the capture fields copied
-in cycle r from r + 2, held domains with the bits they kept. Mission-mode
-acknowledges count, with L = 1, and change no ``LAST_COND``. The same rule as
-for errors applies in a register reset.
+read the new values from A + 2. ``CAPTURES`` counts every acknowledge, those of
+mission mode and of a request cut by a control reset included, with L = 1.
+``LAST_COND`` reads the capture fields copied in cycle r from r + 2, held
+domains with the bits they kept, and these two kinds of acknowledge change no
+``LAST_COND``. The same rule as for errors applies in a register reset.
 
-``irq`` is high in cycle t + 1 when a bit of ``IRQ_STATUS`` is set in cycle t.
+``irq`` is high in cycle t + 1 when a bit of ``IRQ_STATUS`` is set in cycle t,
+and low while the register domain is in reset.
 
 Resets
 ------
