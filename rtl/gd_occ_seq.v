@@ -276,8 +276,10 @@ module gd_occ_seq #(
       settle_q     <= settle_next;
       ack_rise_q   <= ack_set;
 
-      if (drop_capture) withdrawn_q <= 1'b1;
-      else if (capture_end) withdrawn_q <= 1'b0;
+      // The capture end wins, so a request first low in A - 1 is still reported as a withdrawal and
+      // leaves nothing set for the next capture.
+      if (capture_end) withdrawn_q <= 1'b0;
+      else if (drop_capture) withdrawn_q <= 1'b1;
 
       if (ack_set) ack_q <= 1'b1;
       else if (leave) ack_q <= 1'b0;

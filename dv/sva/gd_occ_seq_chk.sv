@@ -118,6 +118,32 @@ module gd_occ_seq_chk #(
   a_mission_event :
   assert property (ev_mission |-> $past(!mode_q) && $past(in_shift) && $past(occ_capture_req));
 
+  // WITHDRAWAL
+  // Kept from the request alone: a low request in any cycle from r + 1 to A - 1 withdraws the
+  // capture, and the next start begins a new one.
+  logic dropped_q;
+  logic post_prev_q;
+  logic late_drop_q;  // first low request in a post-capture settle cycle
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q   <= 1'b0;
+      post_prev_q <= 1'b0;
+      late_drop_q <= 1'b0;
+    end else begin
+      post_prev_q <= in_post;
+      late_drop_q <= in_post && !occ_capture_req && !dropped_q;
+      if (start) dropped_q <= 1'b0;
+      else if (in_capture && !occ_capture_req) dropped_q <= 1'b1;
+    end
+  end
+
+  a_ack_unless_withdrawn :
+  assert property (post_prev_q && !in_post |-> occ_capture_ack == !dropped_q);
+
+  a_withdrawal_reported :
+  assert property (in_capture && !occ_capture_req && !dropped_q |=> ev_withdrawn);
+
   // PER DOMAIN
   genvar d;
   generate
@@ -219,6 +245,9 @@ module gd_occ_seq_chk #(
 
   c_mission :
   cover property (ev_mission);
+
+  c_withdrawn_at_end :
+  cover property (post_prev_q && !in_post && late_drop_q);
 
   c_lost_before_start :
   cover property (ev_withdrawn && $past(in_shift && !cut_q));
