@@ -923,8 +923,10 @@ class Occ:
                 seq.scan_drop[d] = False
         capture = self.captures[-1]
         capture["A"] = a
-        if now.withdrawn:
+        # Read the next state, so that a request first low in A - 1 also withdraws the capture.
+        if seq.withdrawn:
             capture["withdrawn"] = True
+            seq.withdrawn = False
             seq.phase = "shift"
             seq.busy = 0
             seq.q = None

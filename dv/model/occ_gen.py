@@ -26,7 +26,7 @@ STEP_KEYS = {
     "write": {"reg", "addr", "data", "strb"},
     "read": {"reg", "addr"},
     "shift": {"count", "si"},
-    "capture": {"drop_after_ack", "withdraw_after", "shift_at", "apb", "timeout"},
+    "capture": {"drop_after_ack", "withdraw_after", "withdraw_at", "shift_at", "apb", "timeout"},
     "reset": {"pin", "cycles", "shift", "shift_at", "si", "test_mode", "req", "apb"},
     "reset_at": {"pin", "cycles", "domain", "slot", "phase", "drop_after_ack", "hold_req", "apb", "timeout"},
     "test_mode": {"value"},
@@ -194,10 +194,14 @@ class Writer:
             self.drive(**schedule.get(offset, {}))
         start = self.t
         offset = 0
+        if "withdraw_after" in step and "withdraw_at" in step:
+            raise CaseError("withdraw_after and withdraw_at together")
+        if "withdraw_at" in step:
+            high = self.withdraw_cycle(step["withdraw_at"], schedule, shift_at, limit) - start
+            self.withdraw(high, schedule, shift_at)
+            return
         if "withdraw_after" in step:
-            for offset in range(step["withdraw_after"]):
-                self.drive(req=1, shift=int(offset in shift_at), **schedule.get(offset, {}))
-            self.drive(shift=int(step["withdraw_after"] in shift_at), **schedule.get(step["withdraw_after"], {}))
+            self.withdraw(step["withdraw_after"], schedule, shift_at)
             return
         drop = step.get("drop_after_ack", 0)
         ack = None
@@ -213,6 +217,34 @@ class Writer:
         while offset <= max(schedule, default=-1):
             self.drive(**schedule.get(offset, {}))
             offset += 1
+
+    def withdraw(self, high, schedule, shift_at):
+        for offset in range(high):
+            self.drive(req=1, shift=int(offset in shift_at), **schedule.get(offset, {}))
+        self.drive(shift=int(high in shift_at), **schedule.get(high, {}))
+
+    def withdraw_cycle(self, relative, schedule, shift_at, limit):
+        """Cycle A + relative, with A and r from a run of the capture on a copy of the model."""
+        if relative > 0:
+            raise CaseError(f"withdraw_at {relative} is after the acknowledge")
+        saved = self.model, self.rows
+        self.model = copy.deepcopy(self.model)
+        self.rows = []
+        start = self.t
+        try:
+            offset = 0
+            while True:
+                ack = self.wait_ack(start, offset, limit)
+                if ack is not None:
+                    break
+                self.drive(req=1, shift=int(offset in shift_at), **schedule.get(offset, {}))
+                offset += 1
+            starts = self.model.notes_of("start", since=start)
+        finally:
+            self.model, self.rows = saved
+        if not starts or starts[-1][0] >= ack + relative:
+            raise CaseError(f"withdraw_at {relative} is not after the capture start")
+        return ack + relative
 
     def check_reset_edges(self, first, last, initial=False):
         begin, end = occ.clk_edge(first), occ.clk_edge(last)

@@ -294,6 +294,150 @@ def test_withdrawn_request_and_stray_shift():
     assert read(writer, "CAPTURES")[1] == 0
 
 
+# WITHDRAWAL UP TO THE ACKNOWLEDGE
+# Domain 0 alone and slow with bits 0001, so r = q, the pulse is at the end of b = r + P + 1
+# and A = r + P + 4 + Q + 1.
+def slow_domain_zero(pre, post, ndom=2):
+    clocks = [clock(3000, 15), clock(5000, 2505), clock(1200, 605), clock(2400, 1995)][:ndom]
+    settings = {"IRQ_EN": 1 << occ.ERR_REQUEST, "DOMAIN": 0x101, "COND": 0x1, "SETTLE": (post - 1) << 8 | (pre - 1)}
+    steps = [{"op": "idle", "cycles": 40}]
+    steps += [{"op": "write", "reg": name, "data": value} for name, value in settings.items()]
+    return run(steps, clocks, ndom=ndom)
+
+
+def request(writer, high, low):
+    """Request high for the next high cycles, then low for low cycles. Returns its first cycle q."""
+    q = writer.t
+    for _ in range(high):
+        writer.drive(req=1)
+    for _ in range(low):
+        writer.drive()
+    return q
+
+
+def outputs(writer, name, first, last):
+    return [getattr(writer.rows[t][1], name) & 1 for t in range(first, last + 1)]
+
+
+def slow_pulses_from(writer, first):
+    return [t for t in writer.model.slow_pulses[0] if t >= first]
+
+
+def counters(writer):
+    return [read(writer, reg)[1] for reg in ("ERR", "CAPTURES", "LATENCY")]
+
+
+def held_capture(writer, pre, post):
+    """A request held to its A and low from A + 1, with the acknowledge checked. Returns A."""
+    span = pre + post + 5
+    q = request(writer, span + 1, 2)
+    a = q + span
+    assert outputs(writer, "ack", q, a + 2) == [0] * span + [1, 1, 0]
+    assert slow_pulses_from(writer, q) == [q + pre + 1]
+    return a
+
+
+@pytest.mark.parametrize("pre, post", [(1, 1), (4, 4), (3, 7), (16, 2)])
+def test_withdrawal_in_every_cycle_before_the_acknowledge(pre, post):
+    span = pre + post + 5
+    for high in range(1, span):
+        writer = slow_domain_zero(pre, post)
+        q = request(writer, high, span + 4)
+        r, w, a = q, q + high, q + span
+        assert outputs(writer, "ack", q, writer.t - 1) == [0] * (writer.t - q)
+        assert slow_pulses_from(writer, q) == [r + pre + 1]
+        assert outputs(writer, "scan", r, a + 1) == [1] + [0] * (span - 1) + [1, 1]
+        assert outputs(writer, "irq", q, writer.t - 1) == [0] * (w + 3 - q) + [1] * (writer.t - w - 3)
+        assert counters(writer) == [0x20, 0, 0]
+
+        # the next capture is one capture with one pulse
+        write(writer, "ERR", 0x20)
+        held_capture(writer, pre, post)
+        assert counters(writer) == [0, 1, span]
+
+
+@pytest.mark.parametrize("pre, post", [(1, 1), (4, 4), (2, 9)])
+def test_request_low_first_in_a_is_acknowledged(pre, post):
+    span = pre + post + 5
+    writer = slow_domain_zero(pre, post)
+    q = request(writer, span, 4)
+    assert outputs(writer, "ack", q, q + span + 3) == [0] * span + [1, 0, 0, 0]
+    assert slow_pulses_from(writer, q) == [q + pre + 1]
+    assert counters(writer) == [0, 1, span]
+
+
+@pytest.mark.parametrize("ndom", [4, 2])
+@pytest.mark.parametrize("clear", [False, True])
+def test_two_withdrawals_in_a_minus_1(ndom, clear):
+    pre, post = 2, 3
+    span = pre + post + 5
+    writer = slow_domain_zero(pre, post, ndom)
+    request(writer, span - 1, 4)
+    assert counters(writer) == [0x20, 0, 0]
+    if clear:
+        write(writer, "ERR", 0x20)
+        assert counters(writer) == [0, 0, 0]
+        assert writer.rows[-1][1].irq == 0
+    q = request(writer, span - 1, 4)
+    w = q + span - 1
+    assert outputs(writer, "ack", q, writer.t - 1) == [0] * (writer.t - q)
+    assert slow_pulses_from(writer, q) == [q + pre + 1]
+    if clear:
+        assert outputs(writer, "irq", q, w + 3) == [0] * (w + 3 - q) + [1]
+    assert counters(writer) == [0x20, 0, 0]
+
+    write(writer, "ERR", 0x20)
+    held_capture(writer, pre, post)
+    assert counters(writer) == [0, 1, span]
+
+
+@pytest.mark.parametrize("ndom", [4, 2])
+def test_request_rising_again_in_a_starts_there(ndom):
+    # Low first in A - 1 and high again in A, so q = A and the next capture starts in A.
+    pre, post = 3, 2
+    span = pre + post + 5
+    writer = slow_domain_zero(pre, post, ndom)
+    q = request(writer, span - 1, 1)
+    a = q + span
+    second = held_capture(writer, pre, post)
+    assert second == a + span
+    assert counters(writer) == [0x20, 1, span]
+
+
+@pytest.mark.parametrize("ndom", [4, 2])
+def test_request_low_first_in_its_own_a_after_a_withdrawal(ndom):
+    pre, post = 4, 4
+    span = pre + post + 5
+    writer = slow_domain_zero(pre, post, ndom)
+    q = request(writer, span - 1, 1)
+    a = q + span
+    request(writer, span, 4)
+    assert outputs(writer, "ack", q, a + span + 3) == [0] * (2 * span) + [1, 0, 0, 0]
+    assert slow_pulses_from(writer, q) == [q + pre + 1, a + pre + 1]
+    assert counters(writer) == [0x20, 1, span]
+
+
+def test_withdraw_at_aims_at_the_acknowledge():
+    clocks = [clock(3000, 15), clock(5000, 2505), clock(1200, 605), clock(2400, 1995)]
+    steps = [{"op": "idle", "cycles": 40}, {"op": "write", "reg": "CTRL", "data": 1},
+             {"op": "write", "reg": "DOMAIN", "data": 0x20F}, {"op": "write", "reg": "COND", "data": 0x3531}]
+    held = run(steps + [{"op": "capture"}], clocks)
+    [(a, latency)] = acks(held)
+    r = held.model.captures[0]["r"]
+    for relative in range(r + 1 - a, 1):
+        writer = run(steps + [{"op": "capture", "withdraw_at": relative}], clocks, tail=a - r + 8)
+        q = writer.model.captures[0]["q"]
+        assert (q, a - latency) == (r, r)
+        assert [writer.rows[t][0].req for t in range(q, a + relative + 1)] == [1] * (a + relative - q) + [0]
+        assert writer.model.captures[0]["A"] == a
+        assert read(writer, "CAPTURES")[1] == int(relative == 0)
+        assert read(writer, "ERR")[1] == (0 if relative == 0 else 0x20)
+    with pytest.raises(occ_gen.CaseError):
+        run(steps + [{"op": "capture", "withdraw_at": r - a}], clocks)
+    with pytest.raises(occ_gen.CaseError):
+        run(steps + [{"op": "capture", "withdraw_at": 1}], clocks)
+
+
 @pytest.mark.parametrize("offset, passes", [(0, True), (1, True), (2, False)])
 def test_last_slow_pulse_before_a_control_reset(offset, passes):
     steps = [{"op": "idle", "cycles": 40}, {"op": "shift", "count": 4},
@@ -601,7 +745,7 @@ def case_files():
 
 def test_cases_are_many_and_cover_both_builds():
     files = case_files()
-    assert 60 <= len(files) <= 80
+    assert 60 <= len(files) <= 90
     builds = {json.load(open(path))["ndom"] for path in files}
     assert builds == {2, 4}
 
@@ -614,3 +758,49 @@ def test_case_builds(path, tmp_path):
     writer = occ_gen.build(case)
     writer.write(str(tmp_path / case["name"]))
     assert len(writer.rows) < 20000
+
+
+def withdrawal_cases():
+    return [path for path in case_files() if os.path.basename(path).startswith("withdrawal_")]
+
+
+def reads_between(writer, first, last):
+    names = set()
+    for t in range(first, last):
+        pins = writer.rows[t][0]
+        if pins.psel and pins.penable and not pins.pwrite:
+            names.add(occ.REG_NAMES[pins.paddr])
+    return names
+
+
+@pytest.mark.parametrize("path", withdrawal_cases(), ids=lambda path: os.path.basename(path)[:-5])
+def test_withdrawal_case_reads_the_counters_after_each_capture(path):
+    case = json.load(open(path))
+    writer = occ_gen.build(case)
+    captures = writer.model.captures
+    withdrawals = []
+    for capture, following in zip(captures, captures[1:] + [None]):
+        lows = [t for t in range(capture["r"] + 1, capture["A"]) if not writer.rows[t][0].req]
+        assert bool(lows) == bool(capture.get("withdrawn"))
+        withdrawals += [capture["A"] - lows[0]] if lows else []
+        # a request that rose in A is read after the capture it starts
+        end = len(writer.rows) if following is None else following["r"]
+        if following is not None and following["q"] == capture["A"]:
+            end = following["A"]
+        assert {"ERR", "CAPTURES", "LATENCY"} <= reads_between(writer, lows[0] if lows else capture["A"], end)
+    assert 1 in withdrawals
+
+
+@pytest.mark.parametrize("name", ["withdrawal_sweep", "withdrawal_sweep_reduced"])
+def test_withdrawal_sweep_covers_r_plus_1_to_a(name):
+    case = json.load(open(os.path.join(CASES, name + ".json")))
+    writer = occ_gen.build(case)
+    spans = {}
+    for capture in writer.model.captures:
+        r, a = capture["r"], capture["A"]
+        lows = [t for t in range(r + 1, a + 1) if not writer.rows[t][0].req]
+        if lows:
+            spans.setdefault((a - r, tuple(capture["part"])), set()).add(lows[0] - r)
+    assert len(spans) == 2
+    for (span, _), offsets in spans.items():
+        assert offsets == set(range(1, span + 1))
