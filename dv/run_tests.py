@@ -48,6 +48,8 @@ DIRECTED = (
     "mode_apb_reset_sweep",
     "handshake_reset_sweep",
     "overflow_apb_reset_sweep",
+    "pattern_clear_reset_sweep",
+    "overflow_codec_reset_sweep",
 )
 
 # The scripts of the controller, the memory BIST and the clock controller build

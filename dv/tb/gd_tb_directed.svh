@@ -3170,6 +3170,334 @@
     end
   endtask
 
+  // PATTERN COUNTER CLEAR SWEEP
+  // A CTRL write has its access phase A from t - 1 to t + 4 and at u + 2 and
+  // u + 3, where the pin falls in cycle t and rises in cycle u. The write is
+  // refused only if A finds the register domain in reset, or the codec in reset
+  // with bit 2 set, so up to t + 2 a register reset alone must leave the
+  // counter cleared. Under a codec reset the counter restarts at 0 whatever the
+  // write did, so bits 0 and 1 and the refusal are what that case can show. A
+  // second transfer reads the affected register in A + 2.
+  localparam int CLEAR_FALL = 4;
+  localparam int CLEAR_PULSE = 6;
+  localparam int CLEAR_COUNT = 3;  // captures before the write
+
+  function automatic bit clear_in_reset(input int cycle);
+    return cycle >= CLEAR_FALL + 3 && cycle <= CLEAR_FALL + CLEAR_PULSE + 2;
+  endfunction
+
+  task automatic count_stream(input int captures);
+    reg_write(REG_MODE0, mode0_value(NCH, 1));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    reg_write(REG_MODE2, 32'd16);
+    stream_mode(NCH, 1, 8, 1'b0);
+    for (int p = 0; p < captures; p++) begin
+      cw_pattern_start();
+      cw_hit(p % 4);
+      cw_capture();
+    end
+    cw_end(1'b1);
+    send_stream(16, 1'b0);
+    wait_quiet("count stream");
+  endtask
+
+  task automatic test_pattern_clear_reset_sweep();
+    int offsets[$];
+    logic [31:0] values[6] = '{32'h4, 32'h5, 32'h6, 32'h7, 32'h1, 32'h2};
+    logic [31:0] data;
+    logic [31:0] read_data;
+    logic [11:0] read_address;
+    logic [31:0] read_mask;
+    logic [31:0] read_expected;
+    bit write_error;
+    bit read_error;
+    int records;
+    int overflow;
+    int failing;
+    int number;
+
+    reset_all();
+    u_occ.latency = 0;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    reg_write(REG_MODE0, mode0_value(NCH, 1));
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    stream_mode(NCH, 1, 8, 1'b0);
+    fill_dictionary(4);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    for (int offset = -1; offset <= 4; offset++) offsets.push_back(offset);
+    offsets.push_back(CLEAR_PULSE + 2);
+    offsets.push_back(CLEAR_PULSE + 3);
+
+    for (int pins = 0; pins < 3; pins++) begin
+      bit register_reset;
+      bit codec_reset;
+      register_reset = pins != 1;
+      codec_reset = pins != 0;
+      foreach (offsets[i]) begin
+        foreach (values[v]) begin
+          string where;
+          int access;
+          int read_cycle;
+          bit refused;
+          bit log_cleared;
+          bit overflow_cleared;
+          int count_after;
+
+          access = CLEAR_FALL + offsets[i];
+          read_cycle = access + 2;
+          where = $sformatf("%0s, CTRL 0x%0h at %0s", pins == 0 ? "presetn" : pins == 1 ? "rst_n" :
+                            "both pins", values[v], offsets[i] > CLEAR_PULSE ?
+                            {"u", after_t(offsets[i] - CLEAR_PULSE)} : {"t", after_t(offsets[i])});
+
+          // counter at 3, log and overflow count not empty
+          reg_write(REG_CTRL, 32'h7);
+          expect_reg({where, ": STATUS after the first clear"}, REG_STATUS, 32'hFFFF_F000, 32'h0);
+          count_stream(CLEAR_COUNT - 1);
+          overflow_stream(where);
+          wait_quiet({where, ", overflow stream"});
+          predict_unload(u_chains.pattern - 1, CLEAR_COUNT - 1, 1'b1);
+          failing = expected_records.size();
+          reg_read(REG_LOG_STATUS, data);
+          records = int'(data[6:0]);
+          reg_read(REG_OVERFLOW, data);
+          overflow = int'(data);
+          check_value({where, ": records plus OVERFLOW"}, 64'(failing), 64'(records + overflow));
+          if (records == 0 || records >= 64 || overflow == 0) begin
+            mismatch($sformatf("%s: %0d records and OVERFLOW %0d before the write", where, records,
+                               overflow));
+          end
+          expect_reg({where, ": STATUS before the write"}, REG_STATUS, 32'hFFFF_F000,
+                     32'(CLEAR_COUNT) << 12);
+
+          // by the specification
+          refused = clear_in_reset(access) && (register_reset || values[v][2]);
+          log_cleared = !refused && values[v][0];
+          overflow_cleared = !refused && values[v][1];
+          count_after = codec_reset || (!refused && values[v][2]) ? 0 : CLEAR_COUNT;
+          case (values[v])
+            32'h1, 32'h5: begin
+              read_address = REG_LOG_STATUS;
+              read_mask = 32'h17F;
+              read_expected = log_cleared || (register_reset && read_cycle > CLEAR_FALL + 2) ?
+                  0 : records;
+            end
+            32'h2, 32'h6: begin
+              read_address = REG_OVERFLOW;
+              read_mask = 32'hFFFF_FFFF;
+              read_expected = overflow_cleared || (register_reset && read_cycle > CLEAR_FALL + 2) ?
+                  0 : overflow;
+            end
+            default: begin
+              read_address = REG_STATUS;
+              read_mask = 32'hFFFF_F000;
+              read_expected = !refused || (codec_reset && read_cycle > CLEAR_FALL + 2) ?
+                  0 : 32'(CLEAR_COUNT) << 12;
+            end
+          endcase
+
+          // write and read around the pulse
+          @(posedge clk);
+          fork
+            begin
+              repeat (access - 1) @(posedge clk);
+              u_apb.transfer(1'b1, REG_CTRL, values[v], 4'hF, data, write_error);
+              u_apb.read(read_address, read_data, read_error);
+            end
+            for (int cycle = 0; cycle <= CLEAR_FALL + CLEAR_PULSE + 8; cycle++) begin
+              @(negedge clk);
+              if (cycle == CLEAR_FALL) begin
+                if (register_reset) presetn <= 1'b0;
+                if (codec_reset) rst_n <= 1'b0;
+              end
+              if (cycle == CLEAR_FALL + CLEAR_PULSE) begin
+                presetn <= 1'b1;
+                rst_n   <= 1'b1;
+              end
+              @(posedge clk);
+            end
+          join
+          repeat (4) @(posedge clk);
+
+          check_value({where, ": PSLVERR of the write"}, 64'(refused), 64'(write_error));
+          if (clear_in_reset(read_cycle) && (register_reset || read_address == REG_STATUS)) begin
+            check_value({where, ": PSLVERR of the read in A + 2"}, 1, 64'(read_error));
+            check_value({where, ": data of the refused read in A + 2"}, 0, 64'(read_data));
+          end else begin
+            check_value({where, ": PSLVERR of the read in A + 2"}, 0, 64'(read_error));
+            check_value($sformatf("%s: 0x%03h read in A + 2", where, read_address),
+                        64'(read_expected & read_mask), 64'(read_data & read_mask));
+          end
+
+          // after the reset
+          expect_reg({where, ": STATUS pattern count after the reset"}, REG_STATUS, 32'hFFFF_F000,
+                     32'(count_after) << 12);
+          expect_reg({where, ": LOG_STATUS after the reset"}, REG_LOG_STATUS, 32'h17F,
+                     register_reset || log_cleared ? 0 : records);
+          expect_reg({where, ": OVERFLOW after the reset"}, REG_OVERFLOW, 32'hFFFF_FFFF,
+                     register_reset || overflow_cleared ? 0 : overflow);
+
+          // number of the next pattern
+          reg_write(REG_CTRL, 32'h3);
+          expected_records.delete();
+          run_diag_stream({where, ", next stream"}, count_after, 1'b1);
+          number = -1;
+          if (expected_records.size() == 0) mismatch({where, ": next stream predicts no record"});
+          else begin
+            reg_read(REG_LOG_PEEK0, data);
+            number = int'(data[19:0]);
+            check_value({where, ": pattern number of the next record"}, 64'(count_after),
+                        64'(number));
+          end
+          drain_records({where, ", next stream"});
+          reg_read(REG_STATUS, data);
+          check_value({where, ": STATUS pattern count after the next stream"},
+                      64'(count_after + 1), 64'(data[31:12]));
+          $display("INFO %s: %0s, PSLVERR %b, 0x%03h in A + 2 0x%08h PSLVERR %b, next pattern %0d, count %0d",
+                   test_name, where, write_error, read_address, read_data, read_error, number,
+                   data[31:12]);
+          expect_reg({where, ": ERR"}, REG_ERR, 32'h7F, 32'h0);
+        end
+      end
+    end
+  endtask
+
+  // OVERFLOW DROP AT THE EDGE OF A CODEC RESET
+  // The fill stream of the register reset sweep leaves the syndrome queue full
+  // behind a full log, and the codec reset alone keeps the log full. The probe
+  // word is dropped in cycle p from t - 3 to t + 3. Its overflow event reaches
+  // the register block in p + 1, so a drop up to t is counted, the event of a
+  // drop in t + 1 is gated in t + 2, one in t + 2 meets the reset, and from
+  // t + 3 the probe word is never pushed.
+  task automatic test_overflow_codec_reset_sweep();
+    logic [63:0] fill_records[$];
+    logic [OUTW-1:0] probe_difference;
+    logic [31:0] data;
+    word_t slices[$];
+    int kept_words[$];
+    int probe;
+    int fall;
+    int fill_overflow;
+
+    reset_all();
+    u_occ.latency = 0;
+    u_chains.keep_responses = 1'b1;
+    log_shifts = 1'b1;
+    u_tester.record_words = 1'b1;
+    reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b0));
+    stream_mode(NCH, 4, 8, 1'b0);
+    fill_dictionary(4);
+    cw_end(1'b0);
+    send_stream(16, 1'b0);
+    wait_quiet("dictionary stream");
+
+    for (int offset = -3; offset <= 3; offset++) begin
+      string where;
+      where = $sformatf("p at t%s", after_t(offset));
+      reg_write(REG_CTRL, 32'h7);
+      reg_write(REG_ERR, 32'h7F);
+
+      // fill
+      reg_write(REG_MODE0, mode0_value(NCH, FILL_LENGTH));
+      reg_write(REG_MODE1, mode1_value(16, 8, 256, 8, 1'b1));
+      reg_write(REG_MODE2, 32'd64);
+      shift_log.delete();
+      u_tester.words.delete();
+      expected_shifts.delete();
+      expected_words.delete();
+      expected_records.delete();
+      flush_words.delete();
+      stream_mode(NCH, FILL_LENGTH, 8, 1'b1);
+      cw_pattern_start();
+      for (int k = 0; k < FILL_LENGTH; k++) cw_hit(k % 4);
+      cw_capture();
+      cw_end(1'b1);
+      send_stream(16, 1'b0);
+      wait_stream_done({where, ", fill stream"});
+      predict_unload(u_chains.pattern - 1, 0, 1'b1);
+      check_words({where, ", fill stream"});
+      fill_records = expected_records;
+      if (fill_records.size() < 100) begin
+        mismatch($sformatf("%s: only %0d failing words in the fill stream", where,
+                           fill_records.size()));
+        continue;
+      end
+      expect_reg({where, ": LOG_STATUS after the fill"}, REG_LOG_STATUS, 32'h17F, 32'h140);
+      reg_read(REG_OVERFLOW, data);
+      fill_overflow = int'(data);
+      if (fill_overflow == 0) mismatch({where, ": no drop counted in the fill stream"});
+      reg_write(REG_CTRL, 32'h2);
+      expect_reg({where, ": OVERFLOW after its clear"}, REG_OVERFLOW, 32'hFFFF_FFFF, 32'h0);
+
+      // probe stream, one failing word
+      reg_write(REG_MODE0, mode0_value(NCH, PROBE_LENGTH));
+      reg_write(REG_MODE1, mode1_value(16, 8, 256, 1, 1'b1));
+      reg_write(REG_MODE2, 32'(PROBE_WINDOW));
+      shift_log.delete();
+      u_tester.words.delete();
+      expected_shifts.delete();
+      expected_words.delete();
+      expected_records.delete();
+      slices.delete();
+      stream_mode(NCH, PROBE_LENGTH, 8, 1'b1);
+      cw_pattern_start();
+      for (int k = 0; k < PROBE_LENGTH; k++) begin
+        cw_hit((k + offset + 4) % 4);
+        slices.push_back(dictionary[(k+offset+4)%4]);
+      end
+      cw_capture();
+      flush_words.delete();
+      predict_flush(slices, active_mask(NCH));
+      probe_difference = compact(one_chain($urandom_range(NCH - 1, 0)));
+      flush_words[PROBE_CYCLE] ^= probe_difference;
+      cw_end(1'b1);
+      predict_schedule(16, 1, PROBE_WINDOW);
+      if (plan_words.size() != PROBE_LENGTH || plan_begins.size() != 1) begin
+        mismatch($sformatf("%s: probe schedule has %0d words and %0d captures", where,
+                           plan_words.size(), plan_begins.size()));
+        continue;
+      end
+      probe = plan_words[PROBE_CYCLE];
+      fall = probe - offset;
+
+      @(posedge clk);
+      send_stream(16, 1'b0);
+      schedule_watch = 1'b1;
+      fork
+        watch_schedule();
+      join_none
+      for (int cycle = 0; cycle <= fall + 8; cycle++) begin
+        @(negedge clk);
+        if (cycle == fall) rst_n <= 1'b0;
+        if (cycle == fall + 3) u_tester.abandon(1'b0);
+        @(posedge clk);
+      end
+      schedule_watch = 1'b0;
+      rst_n <= 1'b1;
+      while (u_tester.sending) @(posedge clk);
+      repeat (40) @(posedge clk);
+
+      // words up to the reset as scheduled
+      kept_words.delete();
+      foreach (plan_words[k]) if (plan_words[k] <= fall + 2) kept_words.push_back(plan_words[k]);
+      check_cycles(where, "output word", kept_words, seen_words);
+      reg_read(REG_OVERFLOW, data);
+      check_value({where, ": OVERFLOW after the codec reset"}, 64'(probe <= fall),
+                  64'(data));
+      expect_reg({where, ": LOG_STATUS after the codec reset"}, REG_LOG_STATUS, 32'h17F, 32'h140);
+      expect_reg({where, ": LOG_PEEK0 after the codec reset"}, REG_LOG_PEEK0, HEAD0_MASK,
+                 fill_records[0][63:32]);
+      expect_reg({where, ": ERR after the codec reset"}, REG_ERR, 32'h7F, 32'h0);
+      $display("INFO %s: %0s, probe word in cycle %0d, pin sampled low in cycle %0d, OVERFLOW %0d",
+               test_name, where, probe, fall, data);
+    end
+    reg_write(REG_CTRL, 32'h7);
+  endtask
+
   task automatic run_directed(input string name);
     if (name == "registers") test_registers();
     else if (name == "interrupt") test_interrupt();
@@ -3197,5 +3525,7 @@
     else if (name == "mode_apb_reset_sweep") test_mode_apb_reset_sweep();
     else if (name == "handshake_reset_sweep") test_handshake_reset_sweep();
     else if (name == "overflow_apb_reset_sweep") test_overflow_apb_reset_sweep();
+    else if (name == "pattern_clear_reset_sweep") test_pattern_clear_reset_sweep();
+    else if (name == "overflow_codec_reset_sweep") test_overflow_codec_reset_sweep();
     else mismatch($sformatf("unknown test %s", name));
   endtask
