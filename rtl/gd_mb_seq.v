@@ -345,11 +345,12 @@ module gd_mb_seq #(
     end
 
     // Abort
+    // The start pulse of the gap is kept, so a verify pass whose entry cycle an abort in the gap
+    // takes away still starts its results, in the first drain cycle.
     if (abort_take) begin
-      state_next      = S_DRAIN;
-      drain_next      = DRAIN_FIRST;
-      op_valid_next   = 1'b0;
-      pass_start_next = 1'b0;
+      state_next    = S_DRAIN;
+      drain_next    = DRAIN_FIRST;
+      op_valid_next = 1'b0;
     end
   end
 

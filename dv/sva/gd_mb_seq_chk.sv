@@ -120,6 +120,22 @@ module gd_mb_seq_chk #(
     end
   end
 
+  // VERIFY PASS START
+  // The cycle after a raw pass's end that goes on to its verify pass is the gap, and the next is
+  // the verify pass's first cycle P. An abort taken in the gap makes P the first drain cycle.
+  logic gap_q;
+  logic verify_drain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q          <= 1'b0;
+      verify_drain_q <= 1'b0;
+    end else begin
+      gap_q          <= seq_stage_load && !abort_taken;
+      verify_drain_q <= gap_q && abort_taken;
+    end
+  end
+
   // RESET STATE
   // The operation counters are loaded at every entry cycle, so a wrong reset value is seen only
   // here: they must read as reset until the first start after the functional reset.
@@ -241,7 +257,8 @@ module gd_mb_seq_chk #(
   ));
 
   a_pass_start_at_entry_zero :
-  assert property (seq_pass_start |-> entry_cycle && seq_elem == 4'd0 && seq_bg == first_bg(
+  assert property (seq_pass_start |-> (entry_cycle || verify_drain_q) && seq_elem == 4'd0 &&
+                   seq_bg == first_bg(
       bg_mask_ref
   ));
 
@@ -357,8 +374,9 @@ module gd_mb_seq_chk #(
   assert property (seq_stage_load |-> seq_busy && mode_ref == MB_MODE_REPAIR && !seq_verify &&
                    !second_pass_q && !seq_run_end);
 
+  // The verify pass starts in P also when an abort in the gap takes its entry cycle away.
   a_verify_pass_gap :
-  assert property (seq_stage_load && !abort_taken ##1 !abort_taken |=> seq_pass_start && seq_verify && seq_use_staged);
+  assert property (gap_q |=> seq_pass_start && seq_verify && seq_use_staged);
 
   a_use_staged_verify :
   assert property (seq_use_staged |-> seq_busy && seq_verify && mode_ref == MB_MODE_REPAIR);
@@ -389,11 +407,12 @@ module gd_mb_seq_chk #(
   assert property (seq_run_end && aborting_q |-> !seq_run_complete);
 
   // ABORT
-  // No operation from A + 2, and the run ends in A + 7.
+  // No operation from A + 2, and the run ends in A + 7. Only a verify pass whose entry cycle the
+  // abort took starts in the drain.
   a_abort_drain :
   assert property (abort_taken |=> (!seq_op_valid && !entry_cycle && !seq_run_end &&
-                   !seq_pass_start && !seq_stage_load) [* 5] ##1 (seq_run_end && !seq_run_complete &&
-                   !seq_commit && !seq_op_valid));
+                   (!seq_pass_start || verify_drain_q) && !seq_stage_load) [* 5] ##1 (seq_run_end &&
+                   !seq_run_complete && !seq_commit && !seq_op_valid));
 
   // COVER POINTS
   c_run_complete :
@@ -419,6 +438,9 @@ module gd_mb_seq_chk #(
 
   c_abort_at_stage_load :
   cover property (abort_taken && seq_stage_load);
+
+  c_abort_in_gap :
+  cover property (abort_taken && gap_q);
 
   c_abort_meets_end :
   cover property (seq_run_end && reg_abort_req && !aborting_q);

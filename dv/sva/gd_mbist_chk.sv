@@ -14,6 +14,8 @@ module gd_mbist_chk #(
     input logic                              seq_busy,
     input logic [                  NMEM-1:0] seq_select,
     input logic                              seq_use_staged,
+    input logic                              seq_stage_load,
+    input logic                              seq_verify,
     input logic                              seq_op_valid,
     input logic                              seq_op_write,
     input logic                              seq_op_invert,
@@ -22,7 +24,10 @@ module gd_mbist_chk #(
     input logic                              seq_fast_row,
     input logic [                       1:0] seq_bg,
     input logic                              seq_raw,
-    input logic [NMEM*(2*(ADDR_W-2)+16)-1:0] rep_live
+    input logic [NMEM*(2*(ADDR_W-2)+16)-1:0] rep_live,
+    input logic                              ctl_rst_n,
+    input logic                              reg_rst_n,
+    input logic [                  NMEM-1:0] col_compared
 );
 
   `include "gd_mb_params.vh"
@@ -192,6 +197,46 @@ module gd_mbist_chk #(
 
   a_staged_in_run :
   assert property (disable iff (!known) seq_use_staged |-> seq_busy);
+
+  // VERIFY PASS RESULTS
+  // A repair run that goes on to its verify pass starts the pass's results in its first cycle
+  // P = E0 + 2, also when an abort takes the pass's entry cycle away: every memory's compared flag
+  // still reads the raw pass's value in P and reads 0 in P + 1. A register reset clears the flags
+  // and a functional reset ends the run, so the checks are off in either reset.
+  /* verilator lint_off SYNCASYNCNET */
+  logic            raw_end_q;  // E0 + 1
+  logic            verify_first_q;  // P
+  logic            verify_second_q;  // P + 1
+  logic [NMEM-1:0] compared_q;
+
+  always @(posedge clk or negedge ctl_rst_n) begin
+    if (!ctl_rst_n) begin
+      raw_end_q       <= 1'b0;
+      verify_first_q  <= 1'b0;
+      verify_second_q <= 1'b0;
+    end else begin
+      raw_end_q       <= seq_stage_load;
+      verify_first_q  <= raw_end_q && seq_verify;
+      verify_second_q <= verify_first_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    compared_q <= col_compared;
+  end
+
+  a_verify_raw_flag_in_p :
+  assert property (disable iff (!known || !ctl_rst_n || !reg_rst_n)
+      verify_first_q |-> col_compared == compared_q);
+
+  a_verify_compared_cleared :
+  assert property (disable iff (!known || !ctl_rst_n || !reg_rst_n)
+      verify_second_q |-> col_compared == '0);
+
+  c_verify_clears_compared :
+  cover property (disable iff (!known || !ctl_rst_n || !reg_rst_n)
+      verify_second_q && compared_q != '0);
+  /* verilator lint_on SYNCASYNCNET */
 
   // PER MEMORY
   genvar k;
@@ -376,6 +421,8 @@ bind gd_mbist gd_mbist_chk #(
     .seq_busy      (seq_busy),
     .seq_select    (seq_select),
     .seq_use_staged(seq_use_staged),
+    .seq_stage_load(seq_stage_load),
+    .seq_verify    (seq_verify),
     .seq_op_valid  (seq_op_valid),
     .seq_op_write  (seq_op_write),
     .seq_op_invert (seq_op_invert),
@@ -384,5 +431,8 @@ bind gd_mbist gd_mbist_chk #(
     .seq_fast_row  (seq_fast_row),
     .seq_bg        (seq_bg),
     .seq_raw       (seq_raw),
-    .rep_live      (rep_live)
+    .rep_live      (rep_live),
+    .ctl_rst_n     (ctl_rst_n),
+    .reg_rst_n     (reg_rst_n),
+    .col_compared  (col_compared)
 );
