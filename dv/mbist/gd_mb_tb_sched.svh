@@ -22,6 +22,7 @@
   bit plan_pass_verify[2];
   int plan_pass_end[2];
   int plan_end;  // E
+  int plan_abort_at;  // cycle A of an abort, -1 without one
   int plan_op_cut;  // no operation issued from this cycle
   int plan_pin_cut;  // no test access at the storage pins from this cycle
   int plan_loose;  // verify pass write data not compared from this cycle
@@ -91,6 +92,7 @@
       plan_pass_end[1] = plan_pass_first[1] + plan_pass_length - 1 + MB_DRAIN;
     end
     plan_end = plan_pass_end[plan_passes-1];
+    plan_abort_at = -1;
     plan_op_cut = plan_end;
     plan_pin_cut = plan_end;
     plan_loose = plan_end;
@@ -108,11 +110,23 @@
   // is abort + 1. Returns 0 when the run ends as it would have.
   function automatic bit plan_abort(input int abort);
     if (plan_end <= abort + 1) return 1'b0;
+    plan_abort_at = abort;
     plan_op_cut = abort + 2;
     plan_pin_cut = abort + 2 + MB_PORT_LAG;
     plan_end = abort + 7;
     plan_completed = 1'b0;
     return 1'b1;
+  endfunction
+
+  // A repair run stages its solution when its raw pass ends by A + 1, and goes
+  // on to its verify pass only when the raw pass has ended by A.
+  function automatic bit plan_staged();
+    if (plan_mode != MB_MODE_REPAIR || plan_pass_end[0] >= plan_end) return 1'b0;
+    return plan_abort_at < 0 || plan_pass_end[0] <= plan_abort_at + 1;
+  endfunction
+
+  function automatic bit plan_verify_goes_on();
+    return plan_staged() && (plan_abort_at < 0 || plan_pass_end[0] <= plan_abort_at);
   endfunction
 
   // A register reset whose first cycle is first aborts with A = first - 1.

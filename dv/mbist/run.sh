@@ -36,8 +36,8 @@ wanted() {
   return 1
 }
 directed_tests="reg_reset reg_refused err_w1c err_drop_clear irq prog_errors fn_unselected
-  fn_dropped abort_passes abort_edges mb2_reset_raw mb2_reset_verify mb2_reset_pause preset_run
-  rst_traffic both_resets mb1_poweron mb1_restart mb1_auto_late mb3_extend mb3_fresh mb3_cut
+  fn_dropped abort_passes abort_edges abort_raw_end mb2_reset_raw mb2_reset_verify mb2_reset_pause
+  preset_run rst_traffic both_resets mb1_poweron mb1_restart mb1_auto_late mb3_extend mb3_fresh mb3_cut
   mb4_empty_fields mb4_unselected mb5_preset"
 
 declare -A parameters=([full]="-GNMEM=4 -GADDR_W=11" [reduced]="-GNMEM=2 -GADDR_W=5")

@@ -118,7 +118,7 @@
     int background;
     bit verify;
     first = plan_pass_first[0];
-    for (int p = 0; p < plan_passes; p++) if (plan_pass_first[p] < limit) first = plan_pass_first[p];
+    if (plan_passes == 2 && plan_pass_first[1] < limit && plan_verify_goes_on()) first = plan_pass_first[1];
     for (int c = first; c < limit; c++)
       if (plan_op(c, write, address, inverse, background, verify) && !write) return 1'b1;
     return 1'b0;
@@ -129,7 +129,7 @@
   function automatic void want_clean(input int compare_limit);
     bit raw_ended;
     want_nothing();
-    raw_ended = plan_mode == MB_MODE_REPAIR && plan_pass_end[0] < plan_end;
+    raw_ended = plan_staged();
     for (int k = 0; k < NMEM; k++) begin
       if (!plan_select[k]) continue;
       if (raw_ended) begin
@@ -798,7 +798,6 @@
     endcase
     abort_planned(abort, what);
     want_clean(plan_op_cut);
-    if (where == 2) next_result_mask = ~RESULT_COMPARED;
     finish_run(1'b0, 1'b0, what);
     case (where)
       0: cover_hit(COVER_ABORT_RAW);
@@ -861,6 +860,54 @@
     apb.write(MB_REG_CTRL, CTRL_ABORT, 1'b0, "abort while idle");
     idle_cycles(10);
     expect_status(ST_STARTED | ST_DONE | ST_ABORTED, "abort while idle");
+  endtask
+
+  // ABORT NEXT TO THE RAW PASS'S END
+  // MEM_RESULT of one memory is read in every other cycle from E0 - 3 of the
+  // raw pass to E + 2, and in the other cycles in the next run, except in
+  // A - 1 and A + 1 where the abort holds the bus. A read issued in c is
+  // counted from c + 6. A verify pass clears the compared flag from P + 1.
+  function automatic logic [31:0] raw_end_result(input int c);
+    int last;
+    logic [31:0] value;
+    last = c < plan_end ? c : plan_end;
+    value = plan_staged() && c > plan_pass_end[0] ? 32'(MB_OUT_NO_FAIL) : 32'h0;
+    if (plan_verify_goes_on() && last > plan_pass_first[1] && last - 5 <= plan_pass_first[1])
+      return value;
+    if (plan_read_before(last - 5)) value |= RESULT_COMPARED;
+    return value;
+  endfunction
+
+  task automatic test_abort_raw_end();
+    int start;
+    int abort;
+    int first;
+    directed_begin();
+    configure(MB_MODE_REPAIR, 1'b0, 1'b1, 1'b0, 4'h1, ALL_MEMORIES, short_program());
+    for (int delta = -1; delta <= 2; delta++)
+      for (int read = 0; read < 4; read++) begin
+        int k;
+        string what;
+        k = read < 2 ? 0 : NMEM - 1;
+        start_planned(0, 1'b0, start);
+        abort = plan_pass_end[0] + delta;
+        first = plan_pass_end[0] - 3 + read % 2;
+        what = $sformatf("abort in E0 %s %0d, memory %0d", delta < 0 ? "-" : "+",
+                         delta < 0 ? -delta : delta, k);
+        if (!plan_abort(abort)) fail({what, ": the abort falls after the end"});
+        plan_abort_outputs(abort, 1'b1);
+        for (int c = first; c < abort - 1; c += 2)
+          apb.expect_at(c, mem_reg(k, MB_MEM_RESULT), raw_end_result(c), 1'b0,
+                        {what, $sformatf(", MEM_RESULT in A - %0d", abort - c)});
+        apb.write_at(abort, MB_REG_CTRL, CTRL_ABORT, 1'b0, {what, ", abort"});
+        for (int c = first; c <= plan_end + 2; c += 2)
+          if (c > abort + 1)
+            apb.expect_at(c, mem_reg(k, MB_MEM_RESULT), raw_end_result(c), 1'b0,
+                          {what, $sformatf(", MEM_RESULT in A + %0d", c - abort)});
+        want_clean(plan_end);
+        finish_run(1'b0, 1'b0, what);
+        cover_hit(delta > 0 ? COVER_ABORT_GAP : COVER_ABORT_RAW);
+      end
   endtask
 
   // FUNCTIONAL RESET IN A RUN
@@ -1341,6 +1388,7 @@
       "fn_dropped": test_fn_dropped();
       "abort_passes": test_abort_passes();
       "abort_edges": test_abort_edges();
+      "abort_raw_end": test_abort_raw_end();
       "mb2_reset_raw": test_mb2_reset_raw();
       "mb2_reset_verify": test_mb2_reset_verify();
       "mb2_reset_pause": test_mb2_reset_pause();

@@ -1084,7 +1084,11 @@ class Block:
                     break
                 for k in selected:
                     self.stage(run, k)
-            if not issued(first):
+                # An abort in the raw pass's end cycle leaves the verify pass no operation, but the
+                # pass still begins and clears the compared flag from P + 1.
+                if not self.verify_begins(run, first):
+                    break
+            elif not issued(first):
                 break
             ops = list(pass_ops(run.entries, config.backgrounds, self.n, self.addr_w, config.fast_row, first,
                                 run.stop))
@@ -1094,6 +1098,14 @@ class Block:
                 if verify:
                     through = self.live[k] if config.mode == MODE_VERIFY else self.staged[k]
                 self.run_pass(run, self.memories[k], run.results[k], ops, verify, through, first)
+
+    @staticmethod
+    def verify_begins(run, first):
+        """A repair run goes on to its verify pass when its raw pass ended by the abort's cycle A and
+        no functional reset has begun by the verify pass's first cycle P."""
+        if run.abort_at is not None and run.raw_end > run.abort_at:
+            return False
+        return run.reset_cut is None or run.reset_cut > first
 
     def stage(self, run, k):
         result = run.results[k]

@@ -1207,3 +1207,92 @@ def test_verify_bit_when_an_abort_meets_the_raw_pass_end(delta):
     for cycle, value in bits.items():
         assert value & 1 == int(cycle <= run.end), cycle
         assert value >> 7 & 1 == int(delta >= 0 and raw_end < cycle <= run.end), cycle
+
+
+# COMPARED FLAG OF AN ABORT AT THE END OF THE RAW PASS
+# Repair run of {up w0} {up r0} on the solid background. With N words a pass takes 2 (1 + N)
+# cycles from P0 = S + 2, the raw pass ends in E0 = P0 + 2 N + 7, the verify pass begins in
+# P = E0 + 2, and a read of address a is issued in P0 + N + 2 + a and counted from 6 cycles later.
+RAW_END_FAULTS = {0: [mbist.Fault("stuck_at", a=5, b=3, v=1)], 1: [mbist.Fault("stuck_column", b=7, v=1)]}
+
+
+def raw_end_expected(c, n, nmem, start, abort, faults):
+    """Registers in cycle c by the specification's rules, as (STATUS, [per memory dict])."""
+    pass_first = start + 2
+    raw_end = pass_first + 2 * (1 + n) - 1 + 6
+    verify_first = raw_end + 2
+    end = verify_first + 2 * (1 + n) - 1 + 6 if abort is None else abort + 7
+    goes_on = abort is None or abort >= raw_end
+    last = min(c, end)
+    first_read_counted = pass_first + n + 2 + 6
+
+    if goes_on and last >= verify_first + 1:
+        compared = abort is None and last >= verify_first + n + 2 + 6
+    else:
+        compared = last >= first_read_counted
+    status = 0x20 | 0x2 | int(c <= end) | int(goes_on and raw_end < c <= end) << 7
+    if c > end:
+        status |= 0x4 | (0x10 if abort is not None else 0x8)
+
+    memories = []
+    for k in range(nmem):
+        faulty = faults and k in RAW_END_FAULTS
+        fails = first = bits = rows = cols = 0
+        if faulty and k == 0:
+            fails = int(last >= first_read_counted + 5)
+            first, bits = (0x80100005, 1 << 3) if fails else (0, 0)
+            rows = 0x8001
+        elif faulty:
+            fails = max(0, min(n, last - first_read_counted + 1))
+            first, bits = (0x80100000, 1 << 7) if fails else (0, 0)
+            cols = 0x87
+        outcome = (2 if faulty else 1) if c > raw_end else 0
+        if c <= raw_end:
+            rows = cols = 0
+        good = c > end and abort is None and compared
+        memories.append({"MEM_RESULT": outcome | int(good) << 2 | int(compared) << 3, "MEM_FAILS": fails,
+                         "MEM_FIRST": first, "MEM_FIRST_BITS0": bits, "MEM_FIRST_BITS1": 0,
+                         "MEM_SOL_ROWS": rows, "MEM_SOL_COLS": cols})
+    return status, memories, raw_end, end
+
+
+@pytest.mark.parametrize("build", ["reduced", "full"])
+@pytest.mark.parametrize("faults", [False, True])
+@pytest.mark.parametrize("delta", [-1, 0, 1, 2, None])
+def test_compared_flag_when_an_abort_meets_the_raw_pass_end(build, faults, delta):
+    nmem, addr_w = mbist.BUILDS[build]
+    n = 1 << addr_w
+    block = mbist.Block(nmem, addr_w, [[0] * n] * nmem, RAW_END_FAULTS if faults else {})
+    start = 10
+    for cycle, address, value in ((2, mbist.REG_MODE, 0x101), (4, mbist.REG_SELECT, (1 << nmem) - 1),
+                                  (6, mbist.REG_ELEM, 0x49), (8, mbist.REG_ELEM + 4, 0x09)):
+        assert block.apb_write(cycle, address, value) == 0
+    raw_end = start + 2 + 2 * n + 7
+    abort = None if delta is None else raw_end + delta
+    if abort is not None:
+        block.cuts.append((abort, "abort"))
+    assert block.apb_write(start, mbist.REG_CTRL, 1) == 0
+    run = block.runs[0]
+    _, _, raw_end_spec, end = raw_end_expected(start, n, nmem, start, abort, faults)
+    assert run.raw_end == raw_end_spec == raw_end
+    assert run.end == end
+
+    pass_first = start + 2
+    if build == "reduced":
+        cycles = set(range(start + 2, end + 4))
+    else:
+        cycles = set(range(pass_first + n + 6, pass_first + n + 16)) | set(range(raw_end - 3, raw_end + 12))
+        cycles |= set(range(raw_end + n + 8, raw_end + n + 13)) | set(range(end - 2, end + 4))
+        cycles = {c for c in cycles if c <= end + 3}
+    if abort is not None:
+        cycles.add(abort)
+    for cycle in sorted(cycles):
+        if cycle == abort:
+            assert block.apb_write(cycle, mbist.REG_CTRL, 2) == 0
+        status, memories, _, _ = raw_end_expected(cycle, n, nmem, start, abort, faults)
+        assert block.apb_read(cycle, mbist.REG_STATUS) == (status, 0), cycle
+        for k, wanted in enumerate(memories):
+            for name, value in wanted.items():
+                seen = block.apb_read(cycle, mbist.address_of(name, k))
+                assert seen == (value, 0), (cycle, k, name)
+    assert bool(run.aborted) == (abort is not None)
