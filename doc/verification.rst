@@ -277,6 +277,19 @@ from the run seed and runs on four seeds from ``--seed``. The others run on
        fill stream in order, ``ERR`` is cleared and the stream keeps its
        schedule
      - no
+   * - ``pattern_clear_reset_sweep``
+     - a ``CTRL`` write of 0x1, 0x2 and 0x4 to 0x7 with its access phase in
+       every cycle from t − 1 to t + 4 and in u + 2 and u + 3 of a register
+       reset, a codec reset and both, after three captures and with records
+       in the log. PSLVERR, ``STATUS``, ``LOG_STATUS`` and ``OVERFLOW`` are
+       read in A + 2 and after the reset, with the pattern number of the
+       next record and the count after the next capture
+     - no
+   * - ``overflow_codec_reset_sweep``
+     - one syndrome dropped behind a full queue and a full log in every cycle
+       from t − 3 to t + 3 of a codec reset, with ``OVERFLOW``, the word
+       cycles up to t + 2, the kept log and ``ERR`` checked
+     - no
 
 The sweeps take the reset cycle t, and u for a release, from the pins. The
 capture and overflow sweeps place their pins from the schedule of the
@@ -915,7 +928,10 @@ functional request.
        and verify runs, ``STATUS`` bit 7 for aborts around the raw pass's
        end, aborts next to a functional reset in the power-on run, drops
        next to each reset and a reset of both domains in the cycle after a
-       run's end. The cases ``r_*`` of the release: drops, aborts and resets
+       run's end. The cases ``mb10_*`` and the directed test
+       ``abort_raw_end``: ``MEM_RESULT`` bit 3 of faulty and clean memories
+       read in every cycle of repair runs aborted from E0 − 1 to E0 + 2, with
+       write-first and read-first programs. The cases ``r_*`` of the release: drops, aborts and resets
        in each cycle around a run's start and end, spent and sparse live sets
        and the column shifter's edges
    * - power-on and reset cases
@@ -1037,6 +1053,11 @@ scan enable is low for the settle counts around every burst. Directed tests
 take their expected values from the specification. ``dv/occ/README.rst``
 lists the cases, the monitor's rules and exceptions, the directed tests and
 the cover points.
+
+The ``withdrawal_*`` cases drop the request in every cycle from r + 1 to A of
+slow and at-speed captures, each followed by a full capture, and drop it in
+A − 1 twice in a row and before a request that falls in its own A. They read
+``ERR``, ``CAPTURES`` and ``LATENCY`` after every capture.
 
 The system test (``dv/occ/system/``) places the codec, the logic BIST
 controller, ``gd_chain_mux`` and ``gd_occ`` on one set of chains spread over
