@@ -113,6 +113,15 @@ module gd_apb_regs_chk #(
   ap_pattern_clear_codec_up :
   assert property (@(posedge clk) reg_pattern_clear |-> codec_rst_n);
 
+  // A clear accepted in the last cycle before a register reset still reaches the sequencer.
+  wire pattern_clear_taken;
+
+  assign pattern_clear_taken = access && pwrite && !pslverr && (paddr_word == ADDR_CTRL[11:2]) &&
+      pwdata_err[2] && pstrb_low && codec_rst_early_n;
+
+  ap_pattern_clear_taken :
+  assert property (@(posedge clk) disable iff (!codec_rst_n) pattern_clear_taken |=> reg_pattern_clear);
+
   // PREVIOUS CYCLE
   reg        active_prev;
   reg [ 6:0] err_prev;
