@@ -285,16 +285,16 @@ not negative at either corner.
 | chains 7 and 8 failing, `M = 4` | difference α^11, α^5, record of chains 7 and 8 | `make test` (`m4_chains_7_8`, `two_chains_m4`) |
 | one failing cycle in eight, drained at the specified rate | no record lost | `make test` (`rate_one_in_eight`, `m4_rate_one_in_eight`) |
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
-| tests | 649 passed, 0 failed: 166 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 220 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`), 86 of the clock controller (`dv/occ/run.sh`) and 11 system tests with it (`dv/occ/system/run.sh`) | `make test` |
-| RTL lines and branch arms hit, the four tops | 100% of 1,104 lines and 100% of 837 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, each file list at 100% on its own, and 227 of 227 cover points | `make coverage` |
+| tests | 675 passed, 0 failed: 170 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 234 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`), 94 of the clock controller (`dv/occ/run.sh`) and 11 system tests with it (`dv/occ/system/run.sh`) | `make test` |
+| RTL lines and branch arms hit, the four tops | 100% of 1,105 lines and 100% of 839 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, each file list at 100% on its own, and 230 of 230 cover points | `make coverage` |
 | mutants | 70 rows: 63 killed (all 15 of the controller, 14 of the memory BIST and 8 of the clock controller), 7 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
 | CI run time in a fresh clone | 29 min 56 s on eight cores with an empty `HOME` and nothing else running, of which 10 min 10 s for the mutant rows, whose copies peaked at 8.2 GB of disk, with the formal tasks ending last | `.ci/run` |
 | cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
-| gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values (6 min 38 s) | `make gls` |
-| layout, `gd_codec` at `M = 4` | 34,601 cells and one macro at 41.1% of 18,159 µm², every net routed, no DRC violation, setup slack +682 ps (WC) and +1,238 ps (BC), hold slack +50 ps (WC) and +16 ps (BC), 173.0 min of flow steps on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_codec:4`) |
+| gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values | `make gls` |
+| layout, `gd_codec` at `M = 4` | 34,594 cells and one macro at 41.2% of 18,109 µm², every net routed, no DRC violation, setup slack +697 ps (WC) and +1,239 ps (BC), hold slack +39 ps (WC) and +10 ps (BC), 26.8 min of flow steps on eight threads with no other layout beside it, peak 12.5 GiB | `make pnr` (`PNR_RUNS=gd_codec:4`) |
 | layout, `gd_shift_seq` at `M = 9` | 26,890 cells at 43.5% of 8,642 µm², every net routed, no DRC violation, setup slack +1,265 ps (WC) and +1,530 ps (BC), hold slack +83 ps (WC) and +38 ps (BC), 111.0 min on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_shift_seq:9`) |
 | layout, `gd_diag_decoder` at `M = 9` | 7,256 cells at 41.6% of 2,643 µm², every net routed, no DRC violation, setup slack +1,291 ps (WC) and +1,507 ps (BC), hold slack +54 ps (WC) and +24 ps (BC), 96.8 min on two threads beside other runs | `make pnr` (`PNR_RUNS=gd_diag_decoder:9`) |
 | layout, `gd_index_dec` at `M = 9` | 6,119 cells at 44.8% of 1,539 µm², every net routed, no DRC violation, setup slack +665 ps (WC) and +1,200 ps (BC), hold slack +88 ps (WC) and +39 ps (BC), 63.3 min on two threads beside other runs | `make pnr` (`PNR_RUNS=gd_index_dec:9`) |
@@ -357,18 +357,18 @@ build:
 
 | result | figure | measured by |
 | --- | --- | --- |
-| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in each of the 170 cases at its own build (130 reduced, 40 full), and in the testbench's own schedule in the 25 directed tests at both builds | `make test` (`dv/mbist/run.sh`) |
+| access at the storage pins | every test operation of every selected memory in the model's cycle with the model's address and data, in each of the 182 cases at its own build (136 reduced, 46 full), and in the testbench's own schedule in the 26 directed tests at both builds | `make test` (`dv/mbist/run.sh`) |
 | March C−, one background, one pass, 2,048 words | 10 × 2,048 operations on consecutive clocks inside each element, one idle clock per entry, the run ending at S + 20,493 as the model gives | `make test` (`f_march_c_target`) |
 | functional port | read data two clocks after the request, one access per clock, with and without repair, and traffic on unselected memories undisturbed through whole runs | `make test` (`fn_unselected`, `r_traffic_unselected`, `mb5_preset`) |
 | redundancy analyzer | 12,012 fail streams per size at one word per clock, outcome and solution equal to the model's and to a second analyzer, repairable exactly when the brute-force search finds a repair | `make test` (`mb_bira_addr5`, `mb_bira_addr11`) |
 | analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
 | ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows, and while it is low they carry exactly the functional request through the live set, with spare rows and read data to match: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
 | the same at both builds in simulation | never violated in any test | `make test` (`dv/sva/gd_mbist_chk.sv`) |
-| the suite of 220 tests on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 2,400 passed (2,200 of the suite and the 200 random cases), 0 failed, 76 min 48 s with two simulations at a time beside the controller's layout and both testbenches built beforehand | `make mbist_seeds` |
-| gate-level, reduced build | 19,277 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
+| the suite of 220 tests, as it was before the 14 compared-flag tests, on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 2,400 passed (2,200 of the suite and the 200 random cases), 0 failed, 76 min 48 s with two simulations at a time beside the controller's layout and both testbenches built beforehand | `make mbist_seeds` |
+| gate-level, reduced build | 19,203 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
 | cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
-| layout, whole | 43,571 cells and four macros at 40.8% of 45,635 µm², every net routed, no DRC violation, setup slack +718 ps (WC) and +1,194 ps (BC), hold slack +54 ps (WC) and +25 ps (BC), 168.1 min of flow steps on eight threads with no other layout beside it, peak 17.0 GiB | `make pnr` (`PNR_RUNS=gd_mbist:4`) |
+| layout, whole | 46,710 cells and four macros at 41.1% of 45,866 µm², every net routed, no DRC violation, setup slack +641 ps (WC) and +1,175 ps (BC), hold slack +52 ps (WC) and +20 ps (BC), 45.6 min of flow steps on eight threads with no other layout beside it, peak 17.4 GiB | `make pnr` (`PNR_RUNS=gd_mbist:4`) |
 
 Its cells and flops per unit, from the hierarchical synthesis (42,045 cells
 and 4,491 flops in all, where the flat run has 4,053 flops), for one memory (the other three are within 1%):
@@ -388,12 +388,12 @@ The clock controller at `NDOM = 4` unless a row names the reduced build:
 
 | result | figure | measured by |
 | --- | --- | --- |
-| outputs on every cycle and every rising edge of every domain output | equal to the model's in each of the 74 cases at their own build, with domain clocks from 1.0 to 10 ns, faster, slower and near `clk` with drifting phase, stopping and restarting high and low, and in the 6 directed tests typed from the specification at both builds | `make test` (`dv/occ/run.sh`) |
+| outputs on every cycle and every rising edge of every domain output | equal to the model's in each of the 82 cases at their own build, with domain clocks from 1.0 to 10 ns, faster, slower and near `clk` with drifting phase, stopping and restarting high and low, and in the 6 directed tests typed from the specification at both builds | `make test` (`dv/occ/run.sh`) |
 | output clock phases | no high or low phase shorter than the shorter source half period, every edge from one source edge, mission mode equal to the input edge for edge, no scan enable change while a domain output is high or at its edge, outside the specification's allowances, in every case | `make test` (clock monitor of `dv/occ/`) |
 | acknowledge latency L, reset settings (every domain at speed, bits 0011, P = Q = 4), every domain at 100 MHz | together 37 to 40 clocks in simulation and at most 45 in silicon, staggered 121 to 133 and at most 153; the return to low of the last burst ends at most 8 clocks after the acknowledge in simulation and 13 in silicon | `make test` (`model_pytest`, `back_to_back_at_100_mhz`) |
 | the codec's capture window in those terms | W ≥ L + 7, where L includes the wait for the return to low of the previous capture. The codec's next request comes at least 9 clocks after the acknowledge, so that wait is at most 4 clocks in silicon, and W ≥ 56 together and W ≥ 164 staggered: the reset value W = 64 covers every together capture at 100 MHz. The controller's 4,096-clock limit covers both | `make test` (`occ_system_m4_window_bound`) |
 | codec case and controller run through the real clock controller | pass against their models with one, two and four pulses in different domains, slow and at speed, together (cross-domain cells masked) and staggered (checked), with the condition chain stitched into a codec chain, at `M = 4` and `M = 9`, and through a domain clock stopped across the codec's and the clock controller's resets, a domain lost for good in a codec case and a controller reset in a capture | `make test` (`dv/occ/system/run.sh`) |
-| RTL lines and branch arms of `rtl/gd_occ.f` | 100% of 134 lines and 99 arms with no exclusion, and the block's 41 cover points all hit | `make coverage` |
+| RTL lines and branch arms of `rtl/gd_occ.f` | 100% of 134 lines and 99 arms with no exclusion, and the block's 42 cover points all hit | `make coverage` |
 | formal, `NDOM = 2`, both clocks free | the two gates of a domain never enabled together and the scan enable unchanged while a gate is enabled, also when a stopped domain clock misses a control reset, and fast pulses only in slots whose condition bit is 1: proved unbounded. Every request acknowledged within its bound while the clocks run and when one domain clock stops for good: bounded at 80 steps of the formal time base. Every cover point reached | `make formal` (`gd_occ.sby`) |
 | mutants 62 to 71 | 8 killed by `OCC_BUILDS=2 bash dv/occ/run.sh` (checkers, monitor, player or directed tests), 2 proved equivalent by eqy | `make mutants` |
 | cells | 1,755, of which 400 flops and 8 `ICGx1_ASAP7_75t_R` clock gates | `make synth GD_TOP=gd_occ` (1 min 19 s) |
@@ -466,6 +466,13 @@ The codec:
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
+- An acknowledge still high after a reset of both domains holds off shifts
+  as well as the next capture, and `STATUS` reads state 3 until it falls.
+  The specification names only the capture.
+- The reset sweeps do not place an error event in t + 1 to t + 3 of either
+  reset, a record offered to the fail log around a register reset (the
+  specification gives no cycle for the decoder's offer), or a mode write in
+  t + 1 with a stream that opens in t + 2.
 
 The logic BIST controller:
 
