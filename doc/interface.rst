@@ -474,7 +474,8 @@ These are a mask, a pattern start that closes no pattern or one that already
 has L shifts, and an end of stream that carries abort or has nothing to pad or
 flush. The first entry that needs a shift waits at the head, so the decoder can
 run ahead of it by the credits that remain. ``STATUS`` shows sequencer state 3
-only while such a handshake is in progress.
+only while such a handshake is in progress, or while an acknowledge that is
+already high holds shifts off as Both resets describes.
 
 Pattern numbers count completed captures from the codec reset or from a
 pattern counter clear, and run across streams. The first pattern captured gets
@@ -828,4 +829,7 @@ pin fell first. The overlap must last at least three clocks. Either reset alone
 leaves the request and the handshake running. A request withdrawn this way is
 not completed, so the clock controller must be reset with the codec. An
 acknowledge that is still high afterwards holds off the next capture until it
-falls.
+falls. If the synchronized acknowledge is already high in the first cycle after
+the codec reset, which needs ``presetn`` to be released at least two clocks
+before ``rst_n``, it also holds off shifts until it falls, as a handshake left
+over from a codec reset does, and ``STATUS`` reads state 3 meanwhile.

@@ -466,9 +466,6 @@ The codec:
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
-- An acknowledge still high after a reset of both domains holds off shifts
-  as well as the next capture, and `STATUS` reads state 3 until it falls.
-  The specification names only the capture.
 - The reset sweeps do not place an error event in t + 1 to t + 3 of either
   reset, a record offered to the fail log around a register reset (the
   specification gives no cycle for the decoder's offer), or a mode write in
