@@ -586,6 +586,10 @@ reset, which kills these rows:
 ``gd_index_payload_chk`` also asserts that no chunk is stepped before the
 first load after a reset (``a_step_after_load``).
 
+Row 24 holds the fail log's clear pulse high through a register reset.
+``ap_log_clear_pulse`` in ``gd_apb_regs_chk``, which asserts that the clear
+lasts one clock, fires on it in ``pattern_clear_reset_sweep_m4``.
+
 Each mutant's copy is cut down to its logs and result once its row is
 written, which keeps the copies below about 3 GB at two jobs where they used
 to reach 18.5 GB. The run refuses to start without 1.9 GB plus 600 MB a job of
@@ -628,11 +632,12 @@ runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 29 min 56 s with nothing else running: the installs, ``make lint test
-       elab coverage`` about 17 min, ``make mutants`` 10 min 10 s with a peak
-       of 8.2 GB of mutant copies, and ``make formal`` beside them, whose
-       last tasks, the clock controller's gate, slot and stopped-clock
-       proofs, ended last
+     - 40 min 57 s with nothing else running, above the half-hour aim: the
+       installs and ``make lint test elab coverage`` 20 min 43 s, ``make
+       mutants`` 10 min 59 s with a peak of 8.0 GB of mutant copies, and
+       ``make formal`` beside them, whose last tasks, the clock controller's
+       gate, stopped-clock and slot proofs, ended after 36 min 16 s,
+       38 min 31 s and 40 min 55 s
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)
@@ -746,15 +751,16 @@ CI run allows or needs the flow's PDK files.
        where ``PATTERN`` wraps, built without coverage and run to its end
        against the model, with a three-hour time-out
 
-For this state of the design we ran ``make synth GD_TOP=gd_occ`` on the clock
-controller's final RTL. No layout, gate-level run, ``make crosscheck``,
-``make lbist_long`` or ``make mbist_seeds`` was run again, because the RTL of
-the codec, the logic BIST controller and the memory BIST did not change, and
-their earlier results stand: the memory BIST's and the controller's layouts
-and syntheses, the controller's layout routed to the end alone on the host in
-145.4 min of flow steps, and the 2,400 runs of ``make mbist_seeds``. Only the
-memory BIST's top checker changed, and its whole suite passed with it at both
-builds. The clock controller has not been laid out or run at gate level.
+For this state of the design we ran, on its final RTL, ``make pnr`` of
+``gd_codec`` at M = 4 and of ``gd_mbist`` at NMEM = 4, ``make gls`` of the
+three netlists, ``make synth`` of the full build and with ``GD_TOP=gd_mbist``
+and ``GD_TOP=gd_occ``, and ``make mbist_seeds``. The other runs were not
+repeated, and their earlier results stand: of the codec's files only
+``rtl/gd_apb_regs.v`` changed since the layouts of its units at M = 9, and
+none of those layouts includes it; the diagnosis decoder of ``make crosscheck`` did not
+change; and the logic BIST controller's RTL did not change since its layout,
+its synthesis and ``make lbist_long``. The clock controller has not been laid
+out or run at gate level.
 
 Logic BIST controller
 ---------------------
@@ -962,9 +968,9 @@ skip sets, the analyzer against the brute force on 4,000 random streams, each
 fault type, the abort rule, and the rules of resets, aborts, drops and
 result reads that meet a run.
 
-The memory BIST's 95 cover points are in its bound checkers in ``dv/sva/``
-and in the testbench's cover module. With the codec's 48 and the controller's
-43 they make the 186 of ``make coverage``.
+The memory BIST's 97 cover points are in its bound checkers in ``dv/sva/``
+and in the testbench's cover module. With the codec's 48, the controller's 43
+and the clock controller's 42 they make the 230 of ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1081,7 +1087,8 @@ one cover point of ``dv/sva/gd_mbist_chk.sv``, which now use flops as well.
 
 The formal proofs at ``NDOM = 2`` (``dv/formal/gd_occ.sby``) run with both
 domain clocks and ``clk`` free, any of them toggling at any step of the formal
-time base (times on one core beside other runs), with ``test_mode`` static, the requester's and the APB inputs
+time base (times of the last ``.ci/run``, one core a task beside its other
+targets), with ``test_mode`` static, the requester's and the APB inputs
 changing only at ``clk`` edges and every ``rst_n`` pulse at least four edges
 of ``clk`` and of each running domain clock long.
 
@@ -1094,23 +1101,25 @@ of ``clk`` and of each running domain clock long.
    * - ``gates``
      - the two gates of a domain never enabled together, and the scan enable
        never changing while a gate is enabled
-     - proved unbounded (abc pdr, 287 s)
+     - proved unbounded (abc pdr, 2,176 s)
    * - ``stopped``
      - the same, where a stopped domain clock may miss a control reset
-     - proved unbounded (abc pdr, 385 s)
+     - proved unbounded (abc pdr, 2,311 s)
    * - ``slots``
      - a pulse passes the fast gate only in a slot whose condition bit is 1
-     - proved unbounded (abc pdr, 793 s)
+     - proved unbounded (abc pdr, 2,455 s)
    * - ``progress``
      - every request acknowledged within the bound, while every clock runs
        and when one domain clock stops for good, with N = 6, P = Q = 1 and
        every running clock holding a level for at most two steps (bound 24
        cycles from q)
-     - bounded at 80 steps, which reach the first capture after the reset (abc bmc3, 146 s)
+     - bounded at 80 steps, which reach the first capture after the reset (abc bmc3, 472 s)
    * - ``cover``, ``return``
      - a domain lost, a together at-speed capture, a staggered capture, and a
        held domain returning
-     - every cover reached, a domain lost at step 32, a together capture at 34, a staggered one at 41, a held domain returning at 56 (33 s and 554 s) Mutants 62 to 71 are drawn over the block's
+     - every cover reached, a domain lost at step 32, a together capture at 34, a staggered one at 41, a held domain returning at 56 (96 s and 1,504 s)
+
+Mutants 62 to 71 are drawn over the block's
 units and run against ``OCC_BUILDS=2 bash dv/occ/run.sh``. Mutants 63 and 67
 widen a slice of the ``LIMIT`` write mask whose extra bits are cut off by the
 8-bit field, and eqy proves them equivalent.

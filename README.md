@@ -275,6 +275,15 @@ not negative at either corner.
 
 ## Measured results
 
+Every figure below was measured on the RTL of this state, except those of the
+runs that were not repeated because the files they cover did not change: the
+layouts of the codec's units at `M = 9` (recorded in commit f6496f0),
+`make crosscheck` (7682c3b), and the logic BIST controller's synthesis,
+gate-level run and `make lbist_long` (a42f7da) and its layout (845cad6).
+`make synth`, `make mbist_seeds`, `make formal`, `make mutants` and `.ci/run`
+ran on commit 7380f90, or for `make synth` and `make mbist_seeds` on its parent
+with the same RTL and tests.
+
 | result | figure | measured by |
 | --- | --- | --- |
 | plain hits at 16 channels, index width 2 to 8 | one slice per clock, every shift clock equal to the model's | `make test` (`hits_w2` to `hits_w8`) |
@@ -287,12 +296,12 @@ not negative at either corner.
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
 | tests | 675 passed, 0 failed: 170 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 234 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`), 94 of the clock controller (`dv/occ/run.sh`) and 11 system tests with it (`dv/occ/system/run.sh`) | `make test` |
 | RTL lines and branch arms hit, the four tops | 100% of 1,105 lines and 100% of 839 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, each file list at 100% on its own, and 230 of 230 cover points | `make coverage` |
-| mutants | 70 rows: 63 killed (all 15 of the controller, 14 of the memory BIST and 8 of the clock controller), 7 proved equivalent, none waived | `make mutants` |
+| mutants | 70 rows: 64 killed (27 of the codec, all 15 of the controller, 14 of the memory BIST and 8 of the clock controller), 6 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| CI run time in a fresh clone | 29 min 56 s on eight cores with an empty `HOME` and nothing else running, of which 10 min 10 s for the mutant rows, whose copies peaked at 8.2 GB of disk, with the formal tasks ending last | `.ci/run` |
-| cells, full build | 83,907 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (21 min 31 s beside the layout runs) |
-| worst setup slack at 2.78 ns, slow corner, before placement | +1,214 ps (port to port), +1,800 ps register to register and into the funnel, +1,836 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
+| CI run time in a fresh clone | 40 min 57 s on eight cores with an empty `HOME` and nothing else running, above the half-hour aim: `make lint test elab coverage` 20 min 43 s, then the mutant rows 10 min 59 s, whose copies peaked at 8.0 GB of disk, and the formal tasks beside them from the start, of which the clock controller's gate, stopped-clock and slot proofs ended last, after 36 min 16 s to 40 min 55 s | `.ci/run` |
+| cells, full build | 83,730 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (5 min 15 s beside `make synth GD_TOP=gd_mbist` and `make mbist_seeds`) |
+| worst setup slack at 2.78 ns, slow corner, before placement | +1,206 ps (port to port), +1,812 ps register to register, +1,761 ps into the funnel, +1,917 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values | `make gls` |
 | layout, `gd_codec` at `M = 4` | 34,594 cells and one macro at 41.2% of 18,109 µm², every net routed, no DRC violation, setup slack +697 ps (WC) and +1,239 ps (BC), hold slack +39 ps (WC) and +10 ps (BC), 26.8 min of flow steps on eight threads with no other layout beside it, peak 12.5 GiB | `make pnr` (`PNR_RUNS=gd_codec:4`) |
 | layout, `gd_shift_seq` at `M = 9` | 26,890 cells at 43.5% of 8,642 µm², every net routed, no DRC violation, setup slack +1,265 ps (WC) and +1,530 ps (BC), hold slack +83 ps (WC) and +38 ps (BC), 111.0 min on four threads beside other runs | `make pnr` (`PNR_RUNS=gd_shift_seq:9`) |
@@ -302,7 +311,7 @@ not negative at either corner.
 | layout, `gd_dict_store` at `M = 9` | 9,965 cells and two macros at 41.2% of 16,400 µm², every net routed, no DRC violation, setup slack +1,499 ps (WC) and +1,834 ps (BC), hold slack +62 ps (WC) and +26 ps (BC), 189.8 min on four threads beside other runs, resumed by `make pnr` after routing | `make pnr` (`PNR_RUNS=gd_dict_store:9`) |
 
 The cells and flops of the full build per unit, from the hierarchical
-synthesis of `make synth` (whose total, 85,172 cells, is a little above the
+synthesis of `make synth` (whose total, 85,125 cells, is a little above the
 flat run's):
 
 | unit | cells | flops |
@@ -314,9 +323,9 @@ flat run's):
 | `u_diag_decoder` | 6,817 | 1,122 |
 | `u_xmask` | 4,993 | 1,587 |
 | `u_index_dec` | 4,814 | 646 |
-| `u_stream_fe` | 4,138 | 637 |
+| `u_stream_fe` | 4,079 | 637 |
 | `u_bch_compactor` | 3,172 | 414 |
-| `u_apb_regs` | 836 | 105 |
+| `u_apb_regs` | 848 | 105 |
 | `u_capture_hs`, reset synchronizers, top | 28 | 13 |
 
 The logic BIST controller at `M = 9`:
@@ -364,23 +373,23 @@ build:
 | analyzer, column shifter and ownership, reduced build | proved unbounded by k-induction, and every cover point reached | `make formal` (`gd_mb_bira.sby`, `gd_mb_ram.sby`, `gd_mb_collar.sby`) |
 | ownership at the whole top, reduced build | while `mb_busy[k]` is high, memory k's storage pins carry exactly the test operation of two cycles earlier and no functional write reaches its storage or spare rows, and while it is low they carry exactly the functional request through the live set, with spare rows and read data to match: proved unbounded by k-induction (depth 12) with free APB traffic, requests and resets, and every cover point reached | `make formal` (`gd_mbist.sby`) |
 | the same at both builds in simulation | never violated in any test | `make test` (`dv/sva/gd_mbist_chk.sv`) |
-| the suite of 220 tests, as it was before the 14 compared-flag tests, on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, about a fifth at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 2,400 passed (2,200 of the suite and the 200 random cases), 0 failed, 76 min 48 s with two simulations at a time beside the controller's layout and both testbenches built beforehand | `make mbist_seeds` |
+| the suite of 234 tests on seeds 2 to 11 at both builds, and 200 random cases on seeds 1,000 to 1,199, 32 at the full build, 126 plain, 36 with a power-on run and 38 with resets that meet | 2,540 passed (2,340 of the suite and the 200 random cases), 0 failed, 19 min 57 s with four simulations at a time (`MBIST_JOBS=4`) beside `make synth` for about 5 min, the testbenches built in the run | `make mbist_seeds` |
 | gate-level, reduced build | 19,203 cells of which 1,983 flops, with the two storage arrays left as black boxes. `r_repair_all_spares` (two dead rows and two stuck columns, every spare used) equal to the model's on all 704 storage accesses in cycle, address and data, on the pins every cycle and in 21 register reads. From X, `mb_busy`, `mb_done`, `mb_pass`, `irq`, `pready`, `pslverr`, `fn_rdata` and `prdata` known and idle on the 416 clocks after an 8-clock reset, 97 register reads equal to the reset values, and a write in the first cycle after the reset read back on both memories | `make gls` |
-| cells | 37,429 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` |
-| worst setup slack at 2.78 ns, slow corner, before placement | +1,014 ps (port to port), +1,644 ps register to register (into the analyzers), +2,292 ps from the macros | `make synth GD_TOP=gd_mbist` |
+| cells | 37,962 including four `fakeram7_2048x39` macros, of which 4,053 flops | `make synth GD_TOP=gd_mbist` (4 min 41 s beside `make synth` and `make mbist_seeds`) |
+| worst setup slack at 2.78 ns, slow corner, before placement | +977 ps (port to port), +1,707 ps register to register (into the analyzers), +2,282 ps from the macros | `make synth GD_TOP=gd_mbist` |
 | layout, whole | 46,710 cells and four macros at 41.1% of 45,866 µm², every net routed, no DRC violation, setup slack +641 ps (WC) and +1,175 ps (BC), hold slack +52 ps (WC) and +20 ps (BC), 45.6 min of flow steps on eight threads with no other layout beside it, peak 17.4 GiB | `make pnr` (`PNR_RUNS=gd_mbist:4`) |
 
-Its cells and flops per unit, from the hierarchical synthesis (42,045 cells
-and 4,491 flops in all, where the flat run has 4,053 flops), for one memory (the other three are within 1%):
+Its cells and flops per unit, from the hierarchical synthesis (41,884 cells
+and 4,491 flops in all, where the flat run has 4,053 flops), for one memory (the other three are within 3%):
 
 | unit | cells | flops |
 | --- | ---: | ---: |
 | `g_mem[0].u_bira` | 4,567 | 249 |
-| `g_mem[0].u_ram` | 2,894 | 346 |
+| `g_mem[0].u_ram` | 2,840 | 346 |
 | `g_mem[0].u_collar` | 1,457 | 343 |
 | `g_mem[0].u_repair` | 464 | 70 |
 | `u_regs` | 3,000 | 325 |
-| `u_seq` | 1,423 | 99 |
+| `u_seq` | 1,412 | 99 |
 | `u_pattern` | 146 | 26 |
 | reset synchronizers, top | 12 | 9 |
 
@@ -396,14 +405,14 @@ The clock controller at `NDOM = 4` unless a row names the reduced build:
 | RTL lines and branch arms of `rtl/gd_occ.f` | 100% of 134 lines and 99 arms with no exclusion, and the block's 42 cover points all hit | `make coverage` |
 | formal, `NDOM = 2`, both clocks free | the two gates of a domain never enabled together and the scan enable unchanged while a gate is enabled, also when a stopped domain clock misses a control reset, and fast pulses only in slots whose condition bit is 1: proved unbounded. Every request acknowledged within its bound while the clocks run and when one domain clock stops for good: bounded at 80 steps of the formal time base. Every cover point reached | `make formal` (`gd_occ.sby`) |
 | mutants 62 to 71 | 8 killed by `OCC_BUILDS=2 bash dv/occ/run.sh` (checkers, monitor, player or directed tests), 2 proved equivalent by eqy | `make mutants` |
-| cells | 1,755, of which 400 flops and 8 `ICGx1_ASAP7_75t_R` clock gates | `make synth GD_TOP=gd_occ` (1 min 19 s) |
-| worst setup slack before placement, slow corner, `clk` at 2.78 ns and each domain clock at 1.0 ns | +1,208 ps on `clk` (port to port), +2,117 ps register to register, +740 ps in each domain's pulse generator, +847 ps into each fast gate enable and +1,958 ps into each slow gate enable | `make synth GD_TOP=gd_occ` |
+| cells | 1,760, of which 400 flops and 8 `ICGx1_ASAP7_75t_R` clock gates | `make synth GD_TOP=gd_occ` (1 min 17 s) |
+| worst setup slack before placement, slow corner, `clk` at 2.78 ns and each domain clock at 1.0 ns | +1,269 ps on `clk` (port to port), +2,087 ps register to register, +740 ps in each domain's pulse generator, +847 ps into each fast gate enable and +1,979 ps into each slow gate enable | `make synth GD_TOP=gd_occ` |
 
 Its cells and flops per unit, from the hierarchical synthesis:
 
 | unit | cells | flops |
 | --- | ---: | ---: |
-| `u_seq` | 868 | 195 |
+| `u_seq` | 865 | 195 |
 | `u_regs` | 730 | 123 |
 | `u_cond` | 103 | 16 |
 | `g_dom[d].u_pulse`, each | 42 | 15 |
@@ -459,10 +468,12 @@ The codec:
   clock.
 - CI runs the suite on the testbenches built with coverage only. The builds
   without coverage are used by the mutant runs.
-- The final `.ci/run` of this state took 29 min 56 s on eight cores with
-  nothing else running, within the half-hour aim, with the clock
-  controller's three unbounded proofs ending last. Its time pinned to two
-  cores has not been measured.
+- The final `.ci/run` of this state took 40 min 57 s on eight cores with
+  nothing else running, above the half-hour aim. Its other targets ended
+  after 31 min 42 s, and the clock controller's three unbounded proofs
+  (`occ:gates`, `occ:stopped`, `occ:slots`) ran until 36 min 16 s to
+  40 min 55 s beside them. Its time pinned to two cores has not been
+  measured.
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
