@@ -1088,7 +1088,8 @@ one cover point of ``dv/sva/gd_mbist_chk.sv``, which now use flops as well.
 The formal proofs at ``NDOM = 2`` (``dv/formal/gd_occ.sby``) run with both
 domain clocks and ``clk`` free, any of them toggling at any step of the formal
 time base (times of the last ``.ci/run``, one core a task beside its other
-targets), with ``test_mode`` static, the requester's and the APB inputs
+targets; run alone, the three unbounded tasks side by side took 265 s, 1,174 s
+and 1,435 s), with ``test_mode`` static, the requester's and the APB inputs
 changing only at ``clk`` edges and every ``rst_n`` pulse at least four edges
 of ``clk`` and of each running domain clock long.
 

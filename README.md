@@ -472,8 +472,9 @@ The codec:
   nothing else running, above the half-hour aim. Its other targets ended
   after 31 min 42 s, and the clock controller's three unbounded proofs
   (`occ:gates`, `occ:stopped`, `occ:slots`) ran until 36 min 16 s to
-  40 min 55 s beside them. Its time pinned to two cores has not been
-  measured.
+  40 min 55 s beside them. Run side by side with nothing else, the three
+  took 265 s, 1,174 s and 1,435 s. Its time pinned to two cores has not
+  been measured.
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
