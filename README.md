@@ -281,8 +281,8 @@ layouts of the codec's units at `M = 9` (recorded in commit f6496f0),
 `make crosscheck` (7682c3b), and the logic BIST controller's synthesis,
 gate-level run and `make lbist_long` (a42f7da) and its layout (845cad6).
 `make synth`, `make mbist_seeds`, `make formal`, `make mutants` and `.ci/run`
-ran on commit 7380f90, or for `make synth` and `make mbist_seeds` on its parent
-with the same RTL and tests.
+ran on commit 7380f90, or for `make synth`, `make mbist_seeds` and the clock
+controller's proofs run alone on its parent, with the same RTL and tests.
 
 | result | figure | measured by |
 | --- | --- | --- |
