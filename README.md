@@ -473,8 +473,10 @@ The codec:
   after 31 min 42 s, and the clock controller's three unbounded proofs
   (`occ:gates`, `occ:stopped`, `occ:slots`) ran until 36 min 16 s to
   40 min 55 s beside them. Run side by side with nothing else, the three
-  took 265 s, 1,174 s and 1,435 s. Its time pinned to two cores has not
-  been measured.
+  took 265 s, 1,174 s and 1,435 s. Their times vary from run to run: a
+  second `.ci/run`, on commit fed8d2b, passed in 46 min 48 s, with
+  `occ:gates` ending last after 2,806 s. Its time pinned to two cores has
+  not been measured.
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
