@@ -379,7 +379,9 @@ again. N must be at least ⌊9R⌋ + 3 for the slowest domain clock (35 at
 - it is held from cycle t + 1 and its slow gate is closed from t + 1
 - ``ERR`` bit d reads 1 from cycle t + 2
 - if its scan enable is 1 in cycle t, it is 0 from cycle t + 2, one cycle
-  after the slow gate closes, so that it never changes at a shift edge
+  after the slow gate closes, so that it never changes at a shift edge,
+  unless the domain returns to service at the end of cycle t + 1, which
+  keeps it 1
 - if it is in an at-speed burst, that burst ends in cycle t, and the capture
   goes on without it
 
