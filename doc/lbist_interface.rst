@@ -664,7 +664,10 @@ Interrupt
 
 ``irq`` leaves a flop and follows ``IRQ_STATUS`` one clock later. It is high
 while any bit of ``IRQ_STATUS`` is set. Software clears it by clearing the
-enable, the ``ERR`` bit, or, for done, by the next start.
+enable, the ``ERR`` bit, or, for done, by the next start. The flop is reset
+with the registers, so ``irq`` is low in every cycle of a register reset and,
+because ``IRQ_STATUS`` holds its reset value 0 then, in the first cycle after
+it.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

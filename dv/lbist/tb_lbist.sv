@@ -459,6 +459,11 @@ module tb_lbist #(
 
       if (ctrl_in_reset() && (lb_chain_sel !== 1'b0 || lb_shift_en !== 1'b0 || lb_scan_in !== '0))
         fail("chain outputs not low during the controller reset");
+
+      // The interrupt flop is reset with the registers, and IRQ_STATUS is 0 in
+      // the last reset cycle, so irq is low in the reset and the cycle after.
+      if ((regs_in_reset() || preset_pins[3] === 1'b0) && irq !== 1'b0)
+        fail($sformatf("irq %b in a register reset or in the cycle after it", irq));
     end
 
     req_sel_seen[cycle%64] = lb_req_sel;

@@ -281,6 +281,7 @@
     int t0;
     int limit_end;
     int access;
+    int preset_first;
     logic [31:0] unused;
     bit error;
     power_up();
@@ -321,6 +322,24 @@
     reg_expect(LB_REG_IRQ_STATUS, ERR_ABORTED << 1, 1'b0, "IRQ_STATUS with the aborted enable");
     apb_next(1'b1, LB_REG_CTRL, 32'h0, 4'hF, unused, error, access);
     expect_irq(access + 2, 1'b0, "enables cleared");
+
+    // REGISTER RESET
+    // With the aborted bit enabled again, irq stays high until the register
+    // domain enters reset, three clocks after presetn falls in cycle p. The
+    // flop is reset with the registers, so irq is low from cycle p + 3 on.
+    apb_next(1'b1, LB_REG_CTRL, ERR_ABORTED << 9, 4'hF, unused, error, access);
+    expect_irq(access + 2, 1'b1, "aborted bit enabled again");
+    preset_first = access + 4;
+    fork
+      pulse_presetn(preset_first, 4);
+      for (int c = preset_first; c < preset_first + LB_RST_STAGES + 8; c++)
+        expect_irq(c, c < preset_first + LB_RST_STAGES,
+                   $sformatf("presetn low in cycles p to p + 3, p + %0d", c - preset_first));
+    join
+    reg_expect(LB_REG_IRQ_STATUS, 32'h0, 1'b0, "IRQ_STATUS after the register reset");
+    reg_expect(LB_REG_CTRL, 32'h0, 1'b0, "CTRL after the register reset");
+    reg_expect(LB_REG_ERR, 32'h0, 1'b0, "ERR after the register reset");
+    expect_irq(cycle + 1, 1'b0, "after the register reset");
     occ.mode = OCC_ANSWER;
     reset_occ();
   endtask
