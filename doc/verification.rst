@@ -553,7 +553,10 @@ was rewritten and its line was gone, and row 61 was drawn in its place. A
 fourth (``--add 10 --list rtl/gd_occ.f``) added rows 62 to 71 over the clock
 controller's units and clock wrappers, five in control logic, which run
 against its reduced-build tests. Lines under ``ifdef SYNTHESIS`` are not drawn,
-because no simulation sees them. ``make mutants`` applies each fault to a copy of the tree and runs the test
+because no simulation sees them. Row 72 was not drawn. It sets the reset
+value of the controller's interrupt flop to 1, which shows at ``irq`` only in
+a register reset and in the first cycle after it, and the port rule on ``irq``
+and the register reset in ``reg_irq`` kill it. ``make mutants`` applies each fault to a copy of the tree and runs the test
 named in its row, after checking that the test passes on the unmutated copy. A
 mutant is killed when its test fails or the cycle watchdog fires. A survivor
 is either proved equivalent with eqy (``dv/mutants/eqy/``) or waived with a
@@ -785,8 +788,9 @@ sources and chains at or above N, so a masked X that leaked into the MISR
 would fail the test. On every clock it checks the ``lb_req_sel`` rule, that
 the request never falls before the synchronized acknowledge rose, that a
 capture begins only while the handshake is idle, that the chains never shift
-during a handshake, and that the chain outputs are low during a controller
-reset.
+during a handshake, that the chain outputs are low during a controller
+reset, and that ``irq`` is low during a register reset and in the first cycle
+after it.
 
 ``dv/lbist/run.sh`` builds both sizes, writes the cases and runs every case and
 directed test. ``LBIST_BUILDS`` and name filters select a subset.
@@ -814,7 +818,9 @@ directed test. ``LBIST_BUILDS`` and name filters select a subset.
        and meeting an abort, late, missing and stuck acknowledges, the limit at
        its edge
    * - registers
-     - ``reg_reset``, ``reg_refused``, ``reg_w1c``, ``reg_irq``
+     - ``reg_reset``, ``reg_refused``, ``reg_w1c``, ``reg_irq`` (which ends
+       with ``irq`` checked in every cycle around a register reset that finds
+       it high)
    * - polling, stuck handshakes and resets
      - ``lb1_poll``, ``lb1_reset_cut``, ``lb2_start_stuck``,
        ``lb2_capture_stuck``, ``lb4_reset_hs`` at latency 0, 1 and 20,
