@@ -228,7 +228,7 @@ make lint test elab coverage mutants
 | `make elab` | Yosys reads both builds of the four tops and fails on any latch, loop, undriven or multiply driven net. The clock controller is read with its clock wrappers as ASAP7 cell instances |
 | `make formal` | exact diagnosis and sequencer proofs of the codec, the ownership proof and X-mask miter of the controller at `M = 4`, the memory BIST's analyzer, column shifter and collar ownership proofs and the ownership proof of its whole top at its reduced build, and the clock controller's gate, slot, progress and cover tasks at `NDOM = 2` |
 | `make coverage` | line, branch and cover-point coverage of the `make test` run over the four file lists, 90% required in total and for each list |
-| `make mutants` | the 70 one-line faults of `dv/mutants/table.csv`, each against its test |
+| `make mutants` | the 71 one-line faults of `dv/mutants/table.csv`, each against its test |
 | `make crosscheck` | galois decodes every single and double failure at `M = 9` and checks the decoder's records (not in CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 at 2.78 ns, and a per-unit count (not in CI). `make synth GD_TOP=gd_lbist`, `make synth GD_TOP=gd_mbist` and `make synth GD_TOP=gd_occ` do the same for the controller, the memory BIST and the clock controller |
 | `make pnr` | layout of the runs listed below (not in CI) |
@@ -484,6 +484,10 @@ The codec:
   reset, a record offered to the fail log around a register reset (the
   specification gives no cycle for the decoder's offer), or a mode write in
   t + 1 with a stream that opens in t + 2.
+- No codec test checks `irq` during a register reset or in the first cycle
+  after it, and the `irq` assertion of `gd_apb_regs_chk` is off in those
+  cycles. On a copy whose interrupt flop in `gd_apb_regs` resets to 1, every
+  codec test at `M = 4` passed. The tests at `M = 9` were not run on it.
 
 The logic BIST controller:
 
