@@ -635,12 +635,11 @@ runs them beside the other targets.
    * - run
      - wall time
    * - ``.ci/run`` in a fresh clone, eight cores, empty ``HOME``
-     - 40 min 57 s with nothing else running, above the half-hour aim: the
-       installs and ``make lint test elab coverage`` 20 min 43 s, ``make
-       mutants`` 10 min 59 s with a peak of 8.0 GB of mutant copies, and
-       ``make formal`` beside them, whose last tasks, the clock controller's
-       gate, stopped-clock and slot proofs, ended after 36 min 16 s,
-       38 min 31 s and 40 min 55 s
+     - 31 min 20 s with nothing else running, above the half-hour aim: ``make
+       mutants`` 10 min 25 s with a peak of 8.4 GB of mutant copies, and
+       ``make formal`` beside the other targets, whose last tasks, the clock
+       controller's gate, slot and stopped-clock proofs, ended after
+       13 min 54 s, 18 min 1 s and 30 min 57 s
    * - ``.ci/run`` in a fresh clone, pinned to two cores
      - not measured (two earlier runs were stopped beside the layout runs,
        after 33 and 36 minutes in ``make test``)

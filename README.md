@@ -280,9 +280,10 @@ runs that were not repeated because the files they cover did not change: the
 layouts of the codec's units at `M = 9` (recorded in commit f6496f0),
 `make crosscheck` (7682c3b), and the logic BIST controller's synthesis,
 gate-level run and `make lbist_long` (a42f7da) and its layout (845cad6).
-`make synth`, `make mbist_seeds`, `make formal`, `make mutants` and `.ci/run`
-ran on commit 7380f90, or for `make synth`, `make mbist_seeds` and the clock
-controller's proofs run alone on its parent, with the same RTL and tests.
+`make synth` and `make mbist_seeds` ran on commit 7380f90, and the clock
+controller's proofs run alone on its parent. `make test`, `make coverage`,
+`make formal`, `make mutants` and `.ci/run` ran on commit be939d6, whose RTL
+is the same.
 
 | result | figure | measured by |
 | --- | --- | --- |
@@ -296,10 +297,10 @@ controller's proofs run alone on its parent, with the same RTL and tests.
 | above that rate | records read plus overflow count equal the failing cycles | `make test` (`rate_above`, `queue_and_log_full`) |
 | tests | 675 passed, 0 failed: 170 of the codec, 156 of the controller (`dv/lbist/run.sh`), 8 system tests (`dv/lbist/system/run.sh`), 234 of the memory BIST (`dv/mbist/run.sh`) and 2 of its analyzer (`dv/unit/mb_bira/run.sh`), 94 of the clock controller (`dv/occ/run.sh`) and 11 system tests with it (`dv/occ/system/run.sh`) | `make test` |
 | RTL lines and branch arms hit, the four tops | 100% of 1,105 lines and 100% of 839 arms, after 12 exclusions with reasons in `dv/coverage_exclusions.txt`, each file list at 100% on its own, and 230 of 230 cover points | `make coverage` |
-| mutants | 70 rows: 64 killed (27 of the codec, all 15 of the controller, 14 of the memory BIST and 8 of the clock controller), 6 proved equivalent, none waived | `make mutants` |
+| mutants | 71 rows: 65 killed (27 of the codec, all 16 of the controller, 14 of the memory BIST and 8 of the clock controller), 6 proved equivalent, none waived | `make mutants` |
 | exact diagnosis of one or two chains at `M = 4` | proved, bounded at depth 40 and by induction with fail-log stalls of up to three clocks | `make formal` |
 | lint and elaboration | no Verilator or slang warning, every RTL and include file as Verible formats it, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| CI run time in a fresh clone | 40 min 57 s on eight cores with an empty `HOME` and nothing else running, above the half-hour aim: `make lint test elab coverage` 20 min 43 s, then the mutant rows 10 min 59 s, whose copies peaked at 8.0 GB of disk, and the formal tasks beside them from the start, of which the clock controller's gate, stopped-clock and slot proofs ended last, after 36 min 16 s to 40 min 55 s | `.ci/run` |
+| CI run time in a fresh clone | 31 min 20 s on eight cores with an empty `HOME` and nothing else running, above the half-hour aim: the mutant rows 10 min 25 s, whose copies peaked at 8.4 GB of disk, and the formal tasks beside the other targets from the start, of which the clock controller's gate, slot and stopped-clock proofs ended last, after 13 min 54 s, 18 min 1 s and 30 min 57 s | `.ci/run` |
 | cells, full build | 83,730 including two `fakeram7_256x256` macros, of which 15,947 flops | `make synth` (5 min 15 s beside `make synth GD_TOP=gd_mbist` and `make mbist_seeds`) |
 | worst setup slack at 2.78 ns, slow corner, before placement | +1,206 ps (port to port), +1,812 ps register to register, +1,761 ps into the funnel, +1,917 ps into the decoder, reset nets not counted because they are buffered only at placement | `make synth` |
 | gate-level, `M = 4` netlist | `m4_chains_7_8` passes against the model's vectors on every clock. From X, all ten checked outputs known and idle on the 248 clocks after an 8-clock reset, 16 register reads equal to the reset values | `make gls` |
@@ -468,15 +469,14 @@ The codec:
   clock.
 - CI runs the suite on the testbenches built with coverage only. The builds
   without coverage are used by the mutant runs.
-- The final `.ci/run` of this state took 40 min 57 s on eight cores with
-  nothing else running, above the half-hour aim. Its other targets ended
-  after 31 min 42 s, and the clock controller's three unbounded proofs
-  (`occ:gates`, `occ:stopped`, `occ:slots`) ran until 36 min 16 s to
-  40 min 55 s beside them. Run side by side with nothing else, the three
-  took 265 s, 1,174 s and 1,435 s. Their times vary from run to run: a
-  second `.ci/run`, on commit fed8d2b, passed in 46 min 48 s, with
-  `occ:gates` ending last after 2,806 s. Its time pinned to two cores has
-  not been measured.
+- The final `.ci/run` of this state took 31 min 20 s on eight cores with
+  nothing else running, above the half-hour aim. The clock controller's
+  stopped-clock proof (`occ:stopped`) ended last, after 30 min 57 s. Run side
+  by side with nothing else, its three unbounded proofs took 265 s, 1,174 s
+  and 1,435 s. Their times vary from run to run: two earlier `.ci/run`s with
+  the same RTL, on commits 7380f90 and fed8d2b, took 40 min 57 s and
+  46 min 48 s, with `occ:slots` and `occ:gates` ending last. Its time pinned
+  to two cores has not been measured.
 - When a unit script reaches its time limit in `dv/run_tests.py`, only the
   script is killed. Its running simulations go on to their own limits, and
   the script's results are reported as a time-out without their lines.
